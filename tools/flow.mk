@@ -1,0 +1,24 @@
+# Commands of the team's simulator, synthesis, router and equivalence tools.
+# The Makefile includes this file and uses only the variables below.
+
+SIM_TOOL    ?= poppy
+SYNTH_TOOL  ?= gatesyn
+PNR_TOOL    ?= laypnr
+EQUIV_TOOL  ?= eqcheck
+
+# ONE TEST: {list} {top} {seed} {args} {dir} are filled in by the test runner
+SIM_TEMPLATE ?= $(SIM_TOOL) sim -f {list} --top {top} --seed {seed} {args}
+
+# RANDOM INITIAL STATE OF EVERY REGISTER AND MEMORY WORD
+SIM_RANDOM_INIT ?= -initreg random:{seed}
+
+# WHOLE-DESIGN READ: no latch, loop, undriven or multiply driven net
+ELAB_CMD ?= $(SYNTH_TOOL) lint --rules chip --no-latches --portable
+
+TOOL_CHECK_LIST = $(SIM_TOOL) $(SYNTH_TOOL)
+
+.PHONY: tools-check
+tools-check:
+	@for t in $(TOOL_CHECK_LIST); do \
+	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; \
+	done
