@@ -1,0 +1,59 @@
+include tools/flow.mk
+
+BUILDS      ?= skewed
+TOP         ?= bslc_top
+BUILD_DIR   ?= build
+TEST_LIST   ?= dv/tests.list
+PERF_LIST   ?= dv/perf.list
+
+VERILATOR   ?= verilator
+SLANG       ?= slang
+RUMUR       ?= rumur
+PYTHON      ?= python3
+
+LINT_WAIVERS = rtl/lint/waivers.vlt
+BUILD_PARAM_skewed    = 0
+BUILD_PARAM_decoupled = 1
+
+.PHONY: all lint test elab model perf idf-vectors clean
+
+all: lint test elab
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GBUILD=$(BUILD_PARAM_$*) \
+	  $(LINT_WAIVERS) -f rtl/bslc_$*.f
+	$(SLANG) --top $(TOP) -G BUILD=$(BUILD_PARAM_$*) --error-limit 50 \
+	  -Wextra -Werror -f rtl/bslc_$*.f
+
+# TESTS
+test: tools-check
+	SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_OUT=$(BUILD_DIR)/test \
+	  scripts/run_tests.sh $(TEST_LIST)
+
+perf: tools-check
+	SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_OUT=$(BUILD_DIR)/perf \
+	  scripts/run_tests.sh $(PERF_LIST)
+	@grep -h '^FIGURE' $(BUILD_DIR)/perf/*.log || { echo "no figure reported"; exit 1; }
+
+# ELABORATION
+elab: tools-check $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p $(BUILD_DIR)/elab
+	$(ELAB_CMD) --top $(TOP) -G BUILD=$(BUILD_PARAM_$*) -f rtl/bslc_$*.f \
+	  > $(BUILD_DIR)/elab/$*.log 2>&1 || { cat $(BUILD_DIR)/elab/$*.log; exit 1; }
+	@tail -n 5 $(BUILD_DIR)/elab/$*.log
+
+# PROTOCOL MODELS, OUTSIDE CI
+model:
+	$(MAKE) -C model RUMUR=$(RUMUR) BUILD_DIR=$(abspath $(BUILD_DIR))/model
+
+# GENERATED IDF VECTORS
+idf-vectors:
+	$(PYTHON) scripts/idf_vectors.py > dv/tests/cases/idf_vectors.hex
+
+clean:
+	rm -rf $(BUILD_DIR)
