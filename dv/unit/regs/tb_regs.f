@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/regs/bslc_regs.v
+dv/unit/regs/tb_regs.sv

@@ -1,0 +1,828 @@
+module tb_regs;
+
+  localparam int NS = 4;
+  localparam int NP = 16;
+  localparam int OCC_W = 15;
+
+  // parameters under test, away from the defaults so the BUILD fields move
+  localparam int P_BUILD = 1;
+  localparam int P_ROWS = 128;
+  localparam int P_MSHRS = 16;
+  localparam int P_WBTS = 8;
+  localparam int P_RETRY = 4;
+
+  typedef enum {
+    RO,
+    RW,
+    W1C,
+    CLR
+  } access_t;
+
+  typedef struct {
+    string           name;
+    logic [11:0]     addr;
+    access_t access;
+    logic [31:0]     reset_value;
+    logic [31:0]     write_mask;   // bits that hold a written value
+  } reg_entry_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  int errors = 0;
+
+  // DUT SIGNALS
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [11:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  wire [31:0] apb_prdata;
+  wire apb_pready;
+  wire apb_pslverr;
+  logic blk_init_done;
+  logic kc_epoch;
+  logic key_ready;
+  logic st_transition;
+  logic [10:0] st_reloc_ptr;
+  logic [31:0] st_epoch_count;
+  logic st_epoch_done;
+  logic mnt_busy;
+  logic mnt_done;
+  logic [NS-1:0] ev_hit_valid;
+  logic [NS*4-1:0] ev_hit_part;
+  logic [NS-1:0] ev_miss_valid;
+  logic [NS*4-1:0] ev_miss_part;
+  logic [NS*NP*OCC_W-1:0] occ;
+  logic [NS-1:0] ev_ecc_valid;
+  logic [NS-1:0] ev_ecc_uncorr;
+  logic [NS*2-1:0] ev_ecc_array;
+  logic [NS*16-1:0] ev_ecc_loc;
+  logic [NS-1:0] ev_ecc_line_valid;
+  logic [NS*34-1:0] ev_ecc_line;
+  logic [NS*8-1:0] ev_ecc_syndrome;
+  logic [NS-1:0] ev_wb_err;
+  logic [NS-1:0] ev_poison_ovf;
+  logic [NS-1:0] ev_fill_loss;
+  wire cfg_rekey_en;
+  wire [15:0] cfg_reloc_period;
+  wire [NP*8-1:0] cfg_part_weight;
+  wire [NP*OCC_W-1:0] cfg_part_cap_slice;
+  wire mnt_valid;
+  wire [1:0] mnt_op;
+  wire [1:0] mnt_scope;
+  wire [3:0] mnt_part;
+  wire [33:0] mnt_lo;
+  wire [33:0] mnt_hi;
+  wire irq;
+
+  bslc_regs #(
+      .BUILD      (P_BUILD),
+      .ROWS       (P_ROWS),
+      .MSHRS      (P_MSHRS),
+      .WBTS       (P_WBTS),
+      .RETRY_DEPTH(P_RETRY)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .apb_psel          (apb_psel),
+      .apb_penable       (apb_penable),
+      .apb_pwrite        (apb_pwrite),
+      .apb_paddr         (apb_paddr),
+      .apb_pwdata        (apb_pwdata),
+      .apb_pstrb         (apb_pstrb),
+      .apb_prdata        (apb_prdata),
+      .apb_pready        (apb_pready),
+      .apb_pslverr       (apb_pslverr),
+      .blk_init_done     (blk_init_done),
+      .kc_epoch          (kc_epoch),
+      .key_ready         (key_ready),
+      .st_transition     (st_transition),
+      .st_reloc_ptr      (st_reloc_ptr),
+      .st_epoch_count    (st_epoch_count),
+      .st_epoch_done     (st_epoch_done),
+      .mnt_busy          (mnt_busy),
+      .mnt_done          (mnt_done),
+      .ev_hit_valid      (ev_hit_valid),
+      .ev_hit_part       (ev_hit_part),
+      .ev_miss_valid     (ev_miss_valid),
+      .ev_miss_part      (ev_miss_part),
+      .occ               (occ),
+      .ev_ecc_valid      (ev_ecc_valid),
+      .ev_ecc_uncorr     (ev_ecc_uncorr),
+      .ev_ecc_array      (ev_ecc_array),
+      .ev_ecc_loc        (ev_ecc_loc),
+      .ev_ecc_line_valid (ev_ecc_line_valid),
+      .ev_ecc_line       (ev_ecc_line),
+      .ev_ecc_syndrome   (ev_ecc_syndrome),
+      .ev_wb_err         (ev_wb_err),
+      .ev_poison_ovf     (ev_poison_ovf),
+      .ev_fill_loss      (ev_fill_loss),
+      .cfg_rekey_en      (cfg_rekey_en),
+      .cfg_reloc_period  (cfg_reloc_period),
+      .cfg_part_weight   (cfg_part_weight),
+      .cfg_part_cap_slice(cfg_part_cap_slice),
+      .mnt_valid         (mnt_valid),
+      .mnt_op            (mnt_op),
+      .mnt_scope         (mnt_scope),
+      .mnt_part          (mnt_part),
+      .mnt_lo            (mnt_lo),
+      .mnt_hi            (mnt_hi),
+      .irq               (irq)
+  );
+
+  // REFERENCE TABLE
+  reg_entry_t table_regs[$];
+
+  function automatic void add(string name, logic [11:0] addr, access_t access,
+                              logic [31:0] reset_value, logic [31:0] write_mask);
+    reg_entry_t e;
+    e.name = name;
+    e.addr = addr;
+    e.access = access;
+    e.reset_value = reset_value;
+    e.write_mask = write_mask;
+    table_regs.push_back(e);
+  endfunction
+
+  function automatic logic [31:0] build_value();
+    return (32'(P_RETRY) << 24) | (32'(P_WBTS) << 16) | (32'(P_MSHRS) << 8) |
+        (32'($clog2(P_ROWS)) << 4) | 32'(P_BUILD);
+  endfunction
+
+  function automatic void build_table();
+    add("ID", 12'h000, RO, 32'h42534C43, 32'h0);
+    add("BUILD", 12'h004, RO, build_value(), 32'h0);
+    add("CTRL", 12'h008, RW, 32'h0, 32'h0000_0001);
+    add("STATUS", 12'h00C, RO, 32'h0, 32'h0);
+    add("RELOC_PERIOD", 12'h010, RW, 32'd64, 32'h0000_FFFF);
+    add("RELOC_PTR", 12'h014, RO, 32'h0, 32'h0);
+    add("EPOCH_COUNT", 12'h018, RO, 32'h0, 32'h0);
+    add("IRQ_STATUS", 12'h020, W1C, 32'h0, 32'h0);
+    add("IRQ_ENABLE", 12'h024, RW, 32'h0, 32'h0000_007F);
+    add("MNT_CTRL", 12'h030, RW, 32'h0, 32'h0000_0F1E);
+    add("MNT_STATUS", 12'h034, RO, 32'h0, 32'h0);
+    add("MNT_LO_L", 12'h038, RW, 32'h0, 32'hFFFF_FFC0);
+    add("MNT_LO_H", 12'h03C, RW, 32'h0, 32'h0000_00FF);
+    add("MNT_HI_L", 12'h040, RW, 32'h0, 32'hFFFF_FFC0);
+    add("MNT_HI_H", 12'h044, RW, 32'h0, 32'h0000_00FF);
+    add("ECC_CORR", 12'h050, RO, 32'h0, 32'h0);
+    add("ECC_UNCORR", 12'h054, RO, 32'h0, 32'h0);
+    add("ECC_INFO", 12'h058, CLR, 32'h0, 32'h0);
+    add("ECC_LOC", 12'h05C, RO, 32'h0, 32'h0);
+    add("ECC_ADDR_L", 12'h060, RO, 32'h0, 32'h0);
+    add("ECC_ADDR_H", 12'h064, RO, 32'h0, 32'h0);
+    for (int p = 0; p < NP; p++) begin
+      add($sformatf("PART_WEIGHT%0d", p), 12'h100 + 12'(4 * p), RW, 32'd1, 32'h0000_00FF);
+      add($sformatf("PART_CAP%0d", p), 12'h140 + 12'(4 * p), RW, 32'd65536, 32'h0001_FFFF);
+      add($sformatf("PART_HIT%0d", p), 12'h200 + 12'(16 * p), RO, 32'h0, 32'h0);
+      add($sformatf("PART_MISS%0d", p), 12'h204 + 12'(16 * p), RO, 32'h0, 32'h0);
+      add($sformatf("PART_OCC%0d", p), 12'h208 + 12'(16 * p), RO, 32'h0, 32'h0);
+    end
+  endfunction
+
+  function automatic int find(logic [11:0] addr);
+    foreach (table_regs[i]) if (table_regs[i].addr == addr) return i;
+    return -1;
+  endfunction
+
+  // APB MASTER
+  task automatic apb_xfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    @(posedge clk);
+    apb_psel <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite <= write;
+    apb_paddr <= addr;
+    apb_pwdata <= write ? wdata : 32'h0;
+    apb_pstrb <= write ? strb : 4'h0;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    @(negedge clk);
+    // The unit has no wait states outside reset.
+    if (apb_pready !== 1'b1 && rst_n) begin
+      $error("PREADY low at %h", addr);
+      errors++;
+    end
+    while (apb_pready !== 1'b1) @(negedge clk);
+    rdata = apb_prdata;
+    err   = apb_pslverr;
+    @(posedge clk);
+    apb_psel <= 1'b0;
+    apb_penable <= 1'b0;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data, input logic expect_err = 1'b0,
+                    input logic [3:0] strb = 4'hF);
+    logic [31:0] unused;
+    logic err;
+    apb_xfer(1'b1, addr, data, strb, unused, err);
+    if (err !== expect_err) begin
+      $error("write %h: PSLVERR %b, expected %b", addr, err, expect_err);
+      errors++;
+    end
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data,
+                    input logic expect_err = 1'b0);
+    logic err;
+    apb_xfer(1'b0, addr, 32'h0, 4'h0, data, err);
+    if (err !== expect_err) begin
+      $error("read %h: PSLVERR %b, expected %b", addr, err, expect_err);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_rd(input logic [11:0] addr, input logic [31:0] want, input string what);
+    logic [31:0] got;
+    rd(addr, got);
+    if (got !== want) begin
+      $error("%s: %h reads %h, expected %h", what, addr, got, want);
+      errors++;
+    end
+  endtask
+
+  // EVENT DRIVERS
+  task automatic pulse_events(input logic [NS-1:0] hit_v, input logic [NS*4-1:0] hit_p,
+                              input logic [NS-1:0] miss_v, input logic [NS*4-1:0] miss_p);
+    @(posedge clk);
+    ev_hit_valid  <= hit_v;
+    ev_hit_part   <= hit_p;
+    ev_miss_valid <= miss_v;
+    ev_miss_part  <= miss_p;
+    @(posedge clk);
+    ev_hit_valid  <= '0;
+    ev_miss_valid <= '0;
+  endtask
+
+  task automatic pulse_ecc(input logic [NS-1:0] valid, input logic [NS-1:0] uncorr,
+                           input logic [NS*2-1:0] array, input logic [NS*16-1:0] loc,
+                           input logic [NS-1:0] line_valid, input logic [NS*34-1:0] line,
+                           input logic [NS*8-1:0] syndrome);
+    @(posedge clk);
+    ev_ecc_valid      <= valid;
+    ev_ecc_uncorr     <= uncorr;
+    ev_ecc_array      <= array;
+    ev_ecc_loc        <= loc;
+    ev_ecc_line_valid <= line_valid;
+    ev_ecc_line       <= line;
+    ev_ecc_syndrome   <= syndrome;
+    @(posedge clk);
+    ev_ecc_valid <= '0;
+  endtask
+
+  task automatic settle();
+    repeat (4) @(posedge clk);
+  endtask
+
+  // TESTS
+  task automatic test_reset_values();
+    foreach (table_regs[i])
+      expect_rd(table_regs[i].addr, table_regs[i].reset_value, {"reset ", table_regs[i].name});
+  endtask
+
+  task automatic test_unmapped();
+    logic [11:0] holes[$] = '{
+        12'h01C,
+        12'h028,
+        12'h02C,
+        12'h048,
+        12'h04C,
+        12'h068,
+        12'h0FC,
+        12'h180,
+        12'h1FC,
+        12'h20C,
+        12'h2FC,
+        12'h300,
+        12'h400,
+        12'hFFC,
+        12'h002,
+        12'h009,
+        12'h101,
+        12'h203
+    };
+    logic [31:0] data;
+    foreach (holes[i]) begin
+      rd(holes[i], data, 1'b1);
+      wr(holes[i], $urandom(), 1'b1);
+    end
+    // unaligned addresses inside mapped registers are refused too
+    foreach (table_regs[i]) begin
+      rd(table_regs[i].addr | 12'h1, data, 1'b1);
+    end
+    // nothing changed
+    test_reset_values();
+  endtask
+
+  task automatic test_read_only();
+    foreach (table_regs[i]) begin
+      if (table_regs[i].access == RO) begin
+        wr(table_regs[i].addr, 32'hFFFF_FFFF, 1'b1);
+      end
+    end
+    test_reset_values();
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] value[$];
+    foreach (table_regs[i]) begin
+      logic [31:0] v;
+      v = $urandom();
+      value.push_back(v);
+      if (table_regs[i].access == RW) wr(table_regs[i].addr, v);
+    end
+    foreach (table_regs[i]) begin
+      if (table_regs[i].access == RW) begin
+        expect_rd(table_regs[i].addr, value[i] & table_regs[i].write_mask, {
+                  "write ", table_regs[i].name});
+      end
+    end
+
+    // byte strobes: only the strobed bytes change
+    foreach (table_regs[i]) begin
+      if (table_regs[i].access == RW) begin
+        logic [31:0] old_value;
+        logic [31:0] new_value;
+        logic [ 3:0] strb;
+        logic [31:0] bytes;
+        old_value = value[i] & table_regs[i].write_mask;
+        new_value = $urandom();
+        strb = 4'($urandom());
+        bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+        wr(table_regs[i].addr, new_value, 1'b0, strb);
+        expect_rd(table_regs[i].addr,
+                  ((old_value & ~bytes) | (new_value & bytes)) & table_regs[i].write_mask, {
+                  "strobe ", table_regs[i].name});
+      end
+    end
+  endtask
+
+  task automatic test_config_outputs();
+    logic [31:0] data;
+    for (int p = 0; p < NP; p++) begin
+      wr(12'h100 + 12'(4 * p), 32'(p * 7 + 3));
+      wr(12'h140 + 12'(4 * p), 32'(p * 4099 + 5));
+    end
+    wr(12'h008, 32'h1);
+    wr(12'h010, 32'h1234);
+    settle();
+    for (int p = 0; p < NP; p++) begin
+      if (cfg_part_weight[p*8+:8] !== 8'(p * 7 + 3)) begin
+        $error("cfg_part_weight[%0d] = %0d", p, cfg_part_weight[p*8+:8]);
+        errors++;
+      end
+      if (cfg_part_cap_slice[p*OCC_W+:OCC_W] !== 15'((p * 4099 + 5) >> 2)) begin
+        $error("cfg_part_cap_slice[%0d] = %0d, expected %0d", p,
+               cfg_part_cap_slice[p*OCC_W+:OCC_W], (p * 4099 + 5) >> 2);
+        errors++;
+      end
+    end
+    // the largest cap still fits a slice share
+    wr(12'h140, 32'h1_FFFF);
+    settle();
+    if (cfg_part_cap_slice[OCC_W-1:0] !== 15'h7FFF) begin
+      $error("cap 0x1FFFF gives slice share %h", cfg_part_cap_slice[OCC_W-1:0]);
+      errors++;
+    end
+    wr(12'h140, 32'd65536);
+    settle();
+    if (cfg_part_cap_slice[OCC_W-1:0] !== 15'd16384) begin
+      $error("cap 65536 gives slice share %0d", cfg_part_cap_slice[OCC_W-1:0]);
+      errors++;
+    end
+    if (cfg_rekey_en !== 1'b1 || cfg_reloc_period !== 16'h1234) begin
+      $error("CTRL or RELOC_PERIOD not driven to the slices");
+      errors++;
+    end
+  endtask
+
+  task automatic test_status();
+    for (int n = 0; n < 20; n++) begin
+      logic [31:0] want;
+      @(posedge clk);
+      blk_init_done  <= $urandom_range(1);
+      kc_epoch       <= $urandom_range(1);
+      key_ready      <= $urandom_range(1);
+      st_transition  <= $urandom_range(1);
+      mnt_busy       <= $urandom_range(1);
+      st_reloc_ptr   <= 11'($urandom());
+      st_epoch_count <= $urandom();
+      @(posedge clk);
+      want = {27'd0, key_ready, mnt_busy, st_transition, kc_epoch, blk_init_done};
+      expect_rd(12'h00C, want, "STATUS");
+      expect_rd(12'h014, {21'd0, st_reloc_ptr}, "RELOC_PTR");
+      expect_rd(12'h018, st_epoch_count, "EPOCH_COUNT");
+      expect_rd(12'h034, {31'd0, mnt_busy}, "MNT_STATUS busy");
+    end
+    @(posedge clk);
+    mnt_busy <= 1'b0;
+  endtask
+
+  task automatic test_maintenance();
+    bit seen;
+    wr(12'h038, 32'hDEAD_BEEF);
+    wr(12'h03C, 32'h0000_00A5);
+    wr(12'h040, 32'h1234_5678);
+    wr(12'h044, 32'h0000_005A);
+    settle();
+    if (mnt_lo !== {8'hA5, 26'(32'hDEAD_BEEF >> 6)} || mnt_hi !== {8'h5A, 26'(32'h1234_5678 >> 6)}) begin
+      $error("maintenance range %h..%h", mnt_lo, mnt_hi);
+      errors++;
+    end
+    seen = 0;
+    fork
+      wr(12'h030, 32'h0000_0B17);  // start, clean-invalidate, whole cache, partition 11
+      begin
+        repeat (6) begin
+          @(posedge clk);
+          if (mnt_valid) begin
+            if (seen) begin
+              $error("mnt_valid longer than one cycle");
+              errors++;
+            end
+            seen = 1;
+            if (mnt_op !== 2'd3 || mnt_scope !== 2'd2 || mnt_part !== 4'd11) begin
+              $error("maintenance request fields %0d %0d %0d", mnt_op, mnt_scope, mnt_part);
+              errors++;
+            end
+          end
+        end
+      end
+    join
+    if (!seen) begin
+      $error("START gave no maintenance request");
+      errors++;
+    end
+    expect_rd(12'h030, 32'h0000_0B16, "MNT_CTRL after START");
+    expect_rd(12'h034, 32'h0, "MNT_STATUS idle");
+
+    // done sets MNT_STATUS.DONE and the interrupt bit, a new START clears DONE
+    @(posedge clk);
+    mnt_done <= 1'b1;
+    @(posedge clk);
+    mnt_done <= 1'b0;
+    settle();
+    expect_rd(12'h034, 32'h2, "MNT_STATUS done");
+    expect_rd(12'h020, 32'h1 << 2, "IRQ_STATUS maintenance done");
+    wr(12'h020, 32'h4);
+    wr(12'h030, 32'h0000_0003);
+    expect_rd(12'h034, 32'h0, "MNT_STATUS after START");
+
+    // a START while busy is ignored
+    @(posedge clk);
+    mnt_busy <= 1'b1;
+    seen = 0;
+    fork
+      wr(12'h030, 32'h1);
+      repeat (6) begin
+        @(posedge clk);
+        if (mnt_valid) seen = 1;
+      end
+    join
+    if (seen) begin
+      $error("START while busy gave a request");
+      errors++;
+    end
+    @(posedge clk);
+    mnt_busy <= 1'b0;
+  endtask
+
+  // Each bit of IRQ_STATUS from its own source, in bit order.
+  task automatic raise_irq(input int bit_index);
+    @(posedge clk);
+    case (bit_index)
+      0: begin
+        ev_ecc_valid  <= 4'b0001;
+        ev_ecc_uncorr <= 4'b0001;
+      end
+      1: ev_wb_err <= 4'b0100;
+      2: mnt_done <= 1'b1;
+      3: ev_poison_ovf <= 4'b1000;
+      4: ev_fill_loss <= 4'b0010;
+      5: begin
+        ev_ecc_valid  <= 4'b0010;
+        ev_ecc_uncorr <= 4'b0000;
+      end
+      6: st_epoch_done <= 1'b1;
+      default: ;
+    endcase
+    @(posedge clk);
+    ev_ecc_valid  <= '0;
+    ev_ecc_uncorr <= '0;
+    ev_wb_err     <= '0;
+    mnt_done      <= 1'b0;
+    ev_poison_ovf <= '0;
+    ev_fill_loss  <= '0;
+    st_epoch_done <= 1'b0;
+  endtask
+
+  task automatic test_interrupts();
+    logic [6:0] enable;
+    wr(12'h058, 32'h0);
+    wr(12'h024, 32'h0);
+    for (int b = 0; b < 7; b++) begin
+      raise_irq(b);
+      settle();
+      expect_rd(12'h020, 32'h1 << b, $sformatf("IRQ_STATUS bit %0d", b));
+      if (irq !== 1'b0) begin
+        $error("irq with every source disabled");
+        errors++;
+      end
+      wr(12'h024, 32'h1 << b);
+      settle();
+      if (irq !== 1'b1) begin
+        $error("irq low with bit %0d set and enabled", b);
+        errors++;
+      end
+      wr(12'h024, ~(32'h1 << b));
+      settle();
+      if (irq !== 1'b0) begin
+        $error("irq high with only bit %0d set, which is masked", b);
+        errors++;
+      end
+      wr(12'h020, 32'h1 << b);
+      expect_rd(12'h020, 32'h0, "IRQ_STATUS after W1C");
+      wr(12'h024, 32'h0);
+    end
+
+    // W1C clears only the ones written
+    for (int b = 0; b < 7; b++) raise_irq(b);
+    settle();
+    expect_rd(12'h020, 32'h7F, "IRQ_STATUS all set");
+    wr(12'h020, 32'h55);
+    expect_rd(12'h020, 32'h2A, "IRQ_STATUS after partial W1C");
+    // a W1C with the byte strobe off clears nothing
+    wr(12'h020, 32'hFF, 1'b0, 4'b1110);
+    expect_rd(12'h020, 32'h2A, "IRQ_STATUS after unstrobed W1C");
+    enable = 7'h08;
+    wr(12'h024, 32'(enable));
+    settle();
+    if (irq !== 1'b1) begin
+      $error("irq low with WB_ERR set and enabled");
+      errors++;
+    end
+    wr(12'h020, 32'h7F);
+    settle();
+    if (irq !== 1'b0) begin
+      $error("irq stays high after every bit is cleared");
+      errors++;
+    end
+
+    // an event that arrives in the cycle of its clear keeps the bit set
+    raise_irq(1);
+    settle();
+    fork
+      wr(12'h020, 32'h2);
+      begin
+        @(posedge clk);  // setup phase starts at this edge
+        ev_wb_err <= 4'b0001;
+        @(posedge clk);
+        ev_wb_err <= '0;
+      end
+    join
+    settle();
+    expect_rd(12'h020, 32'h2, "IRQ_STATUS event during clear");
+    wr(12'h020, 32'h7F);
+    wr(12'h024, 32'h0);
+  endtask
+
+  task automatic test_counters();
+    longint hits[NP];
+    longint misses[NP];
+    int occ_sum[NP];
+    for (int p = 0; p < NP; p++) begin
+      hits[p]   = 0;
+      misses[p] = 0;
+    end
+    for (int n = 0; n < 400; n++) begin
+      logic [  NS-1:0] hv;
+      logic [  NS-1:0] mv;
+      logic [NS*4-1:0] hp;
+      logic [NS*4-1:0] mp;
+      hv = 4'($urandom());
+      mv = 4'($urandom());
+      // often crowd every slice onto one partition to exercise the adders
+      hp = (n % 3 == 0) ? {4{4'(n)}} : 16'($urandom());
+      mp = (n % 5 == 0) ? {4{4'(n + 1)}} : 16'($urandom());
+      for (int s = 0; s < NS; s++) begin
+        if (hv[s]) hits[hp[s*4+:4]]++;
+        if (mv[s]) misses[mp[s*4+:4]]++;
+      end
+      @(posedge clk);
+      ev_hit_valid  <= hv;
+      ev_hit_part   <= hp;
+      ev_miss_valid <= mv;
+      ev_miss_part  <= mp;
+    end
+    @(posedge clk);
+    ev_hit_valid  <= '0;
+    ev_miss_valid <= '0;
+    for (int p = 0; p < NP; p++) occ_sum[p] = 0;
+    for (int s = 0; s < NS; s++) begin
+      for (int p = 0; p < NP; p++) begin
+        int v;
+        v = (p == 5) ? 16384 : $urandom_range(16384);
+        occ[(s*NP+p)*OCC_W+:OCC_W] = 15'(v);
+        occ_sum[p] += v;
+      end
+    end
+    settle();
+    for (int p = 0; p < NP; p++) begin
+      expect_rd(12'h200 + 12'(16 * p), 32'(hits[p]), $sformatf("PART_HIT%0d", p));
+      expect_rd(12'h204 + 12'(16 * p), 32'(misses[p]), $sformatf("PART_MISS%0d", p));
+      expect_rd(12'h208 + 12'(16 * p), 32'(occ_sum[p]), $sformatf("PART_OCC%0d", p));
+    end
+
+    // 32-bit wrap, from a counter value placed near the top
+    @(posedge clk);
+    u_dut.regs_hit_q[3]  = 32'hFFFF_FFFE;
+    u_dut.regs_miss_q[9] = 32'hFFFF_FFFF;
+    pulse_events(4'b1111, {4{4'd3}}, 4'b0011, {4{4'd9}});
+    settle();
+    expect_rd(12'h230, 32'h2, "PART_HIT3 wrap");
+    expect_rd(12'h294, 32'h1, "PART_MISS9 wrap");
+  endtask
+
+  task automatic test_ecc_log();
+    logic [NS*34-1:0] lines;
+    logic [NS*16-1:0] locs;
+    logic [ NS*8-1:0] syns;
+    logic [ NS*2-1:0] arrays;
+    for (int s = 0; s < NS; s++) begin
+      lines[s*34+:34] = {2'($urandom()), $urandom()};
+      locs[s*16+:16]  = 16'($urandom());
+      syns[s*8+:8]    = 8'($urandom());
+      arrays[s*2+:2]  = 2'(s % 3);
+    end
+    wr(12'h058, 32'h0);
+    expect_rd(12'h058, 32'h0, "ECC_INFO cleared");
+
+    // first error: slice 2, uncorrectable, data array, with a line address
+    pulse_ecc(4'b0100, 4'b0100, arrays, locs, 4'b0100, lines, syns);
+    settle();
+    expect_rd(12'h054, 32'd1, "ECC_UNCORR one");
+    expect_rd(12'h050, 32'd0, "ECC_CORR none");
+    expect_rd(12'h058, {16'd0, syns[2*8+:8], 1'b0, 1'b1, 2'd2, arrays[2*2+:2], 1'b1, 1'b1},
+              "ECC_INFO first");
+    expect_rd(12'h05C, {16'd0, locs[2*16+:16]}, "ECC_LOC first");
+    expect_rd(12'h060, {lines[2*34+:26], 6'd0}, "ECC_ADDR_L first");
+    expect_rd(12'h064, {24'd0, lines[2*34+26+:8]}, "ECC_ADDR_H first");
+
+    // a second error keeps the capture and sets overflow
+    pulse_ecc(4'b0001, 4'b0000, arrays, locs, 4'b0000, lines, syns);
+    settle();
+    expect_rd(12'h050, 32'd1, "ECC_CORR one");
+    expect_rd(12'h058, {16'd0, syns[2*8+:8], 1'b1, 1'b1, 2'd2, arrays[2*2+:2], 1'b1, 1'b1},
+              "ECC_INFO overflow");
+
+    // any write clears the log and both counts
+    wr(12'h058, 32'h0, 1'b0, 4'h0);
+    foreach (table_regs[i]) begin
+      if (table_regs[i].addr >= 12'h050 && table_regs[i].addr <= 12'h064) begin
+        expect_rd(table_regs[i].addr, 32'h0, {"cleared ", table_regs[i].name});
+      end
+    end
+
+    // several slices at once: the lowest is captured, overflow set, all counted
+    pulse_ecc(4'b1011, 4'b1000, arrays, locs, 4'b0000, lines, syns);
+    settle();
+    expect_rd(12'h050, 32'd2, "ECC_CORR three slices");
+    expect_rd(12'h054, 32'd1, "ECC_UNCORR three slices");
+    expect_rd(12'h058, {16'd0, syns[0+:8], 1'b1, 1'b0, 2'd0, arrays[0+:2], 1'b0, 1'b1},
+              "ECC_INFO three slices");
+    expect_rd(12'h060, 32'h0, "ECC_ADDR_L without a line");
+
+    // an event in the cycle of the clear lands in the fresh log
+    fork
+      wr(12'h058, 32'h1);
+      begin
+        @(posedge clk);
+        @(posedge clk);  // access phase; the input register puts the event in this cycle
+        ev_ecc_valid <= 4'b0000;
+      end
+      begin
+        @(posedge clk);
+        ev_ecc_valid      <= 4'b1000;
+        ev_ecc_uncorr     <= 4'b0000;
+        ev_ecc_array      <= arrays;
+        ev_ecc_loc        <= locs;
+        ev_ecc_line_valid <= 4'b1000;
+        ev_ecc_line       <= lines;
+        ev_ecc_syndrome   <= syns;
+      end
+    join
+    @(posedge clk);
+    ev_ecc_valid <= '0;
+    settle();
+    expect_rd(12'h050, 32'd1, "ECC_CORR event during clear");
+    expect_rd(12'h054, 32'd0, "ECC_UNCORR event during clear");
+    expect_rd(12'h058, {16'd0, syns[3*8+:8], 1'b0, 1'b1, 2'd3, arrays[3*2+:2], 1'b0, 1'b1},
+              "ECC_INFO event during clear");
+
+    // counts saturate
+    @(posedge clk);
+    u_dut.regs_ecc_corr_q = 32'hFFFF_FFFE;
+    pulse_ecc(4'b1111, 4'b0000, arrays, locs, 4'b0000, lines, syns);
+    settle();
+    expect_rd(12'h050, 32'hFFFF_FFFF, "ECC_CORR saturates");
+    pulse_ecc(4'b0001, 4'b0000, arrays, locs, 4'b0000, lines, syns);
+    settle();
+    expect_rd(12'h050, 32'hFFFF_FFFF, "ECC_CORR stays saturated");
+    wr(12'h058, 32'h0);
+    wr(12'h020, 32'h7F);
+  endtask
+
+  // MAIN SEQUENCE
+  // Inputs get their idle values after time 0, so every combinational block
+  // of the unit sees an event.
+  initial begin
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = '0;
+    apb_pwdata = '0;
+    apb_pstrb = '0;
+    blk_init_done = 1'b0;
+    kc_epoch = 1'b0;
+    key_ready = 1'b0;
+    st_transition = 1'b0;
+    st_reloc_ptr = '0;
+    st_epoch_count = '0;
+    st_epoch_done = 1'b0;
+    mnt_busy = 1'b0;
+    mnt_done = 1'b0;
+    ev_hit_valid = '0;
+    ev_hit_part = '0;
+    ev_miss_valid = '0;
+    ev_miss_part = '0;
+    occ = '0;
+    ev_ecc_valid = '0;
+    ev_ecc_uncorr = '0;
+    ev_ecc_array = '0;
+    ev_ecc_loc = '0;
+    ev_ecc_line_valid = '0;
+    ev_ecc_line = '0;
+    ev_ecc_syndrome = '0;
+    ev_wb_err = '0;
+    ev_poison_ovf = '0;
+    ev_fill_loss = '0;
+  end
+
+  initial begin
+    build_table();
+    repeat (3) @(posedge clk);
+    if (apb_pready !== 1'b0 || apb_pslverr !== 1'b0 || irq !== 1'b0 || mnt_valid !== 1'b0) begin
+      $error("outputs active in reset");
+      errors++;
+    end
+
+    // a transfer started in reset waits for its release and then completes
+    fork
+      begin
+        logic [31:0] data;
+        logic err;
+        apb_xfer(1'b0, 12'h000, 32'h0, 4'h0, data, err);
+        if (data !== 32'h42534C43 || err) begin
+          $error("read held through reset returned %h", data);
+          errors++;
+        end
+        apb_xfer(1'b1, 12'h010, 32'h0000_0777, 4'hF, data, err);
+        if (err) begin
+          $error("write after reset failed");
+          errors++;
+        end
+      end
+      begin
+        repeat (6) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join
+    expect_rd(12'h010, 32'h0000_0777, "RELOC_PERIOD written after reset");
+    wr(12'h010, 32'd64);
+    repeat (3) @(posedge clk);
+    test_reset_values();
+    test_unmapped();
+    test_read_only();
+    test_read_write();
+    test_config_outputs();
+    test_status();
+    test_maintenance();
+    test_interrupts();
+    test_counters();
+    test_ecc_log();
+    $display("checked %0d registers", table_regs.size());
+    if (errors == 0) $display("TEST PASSED tb_regs");
+    else $fatal(1, "TEST FAILED tb_regs with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #5_000_000;
+    $fatal(1, "tb_regs watchdog");
+  end
+
+endmodule
