@@ -1,3 +1,5 @@
+MACRO_MODELS = $(sort $(wildcard syn/macros/*.v))
+
 include tools/flow.mk
 
 BUILDS      ?= skewed
