@@ -13,7 +13,8 @@ SIM_TEMPLATE ?= $(SIM_TOOL) sim -f {list} --top {top} --seed {seed} {args}
 SIM_RANDOM_INIT ?= -initreg random:{seed}
 
 # WHOLE-DESIGN READ: no latch, loop, undriven or multiply driven net
-ELAB_CMD ?= $(SYNTH_TOOL) lint --rules chip --no-latches --portable
+ELAB_CMD ?= $(SYNTH_TOOL) lint --rules chip --no-latches --portable \
+  $(foreach m,$(MACRO_MODELS),--ours $(m))
 
 TOOL_CHECK_LIST = $(SIM_TOOL) $(SYNTH_TOOL)
 
