@@ -1,0 +1,23 @@
+// Reset synchronizer, asserted asynchronously and released on the clock.
+module bslc_rst_sync (
+    input  clk,
+    input  rst_n_async,
+    output rst_n_sync
+);
+
+  reg rst_meta_q;
+  reg rst_sync_q;
+
+  always @(posedge clk or negedge rst_n_async) begin
+    if (!rst_n_async) begin
+      rst_meta_q <= 1'b0;
+      rst_sync_q <= 1'b0;
+    end else begin
+      rst_meta_q <= 1'b1;
+      rst_sync_q <= rst_meta_q;
+    end
+  end
+
+  assign rst_n_sync = rst_sync_q;
+
+endmodule

@@ -1,0 +1,26 @@
+// Simulation model of the 128 x 64 single-port platform SRAM.
+module fakeram7_128x64 (
+    output reg [63:0] rd_out,
+    input      [ 6:0] addr_in,
+    input             we_in,
+    input      [63:0] wd_in,
+    input             clk,
+    input             ce_in
+);
+
+  reg [63:0] mem[0:127];
+
+  // The output is unknown after a write or an idle cycle, so a wrapper that
+  // samples it then shows up in simulation.
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {64{1'bx}};
+    end
+  end
+
+endmodule
