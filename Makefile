@@ -17,7 +17,7 @@ LINT_WAIVERS = rtl/lint/waivers.vlt
 BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
-.PHONY: all lint test elab model perf idf-vectors clean
+.PHONY: all lint test elab model perf idf-vectors idf-check clean
 
 all: lint test elab
 
@@ -31,7 +31,7 @@ lint-%:
 	  -Wextra -Werror -f rtl/bslc_$*.f
 
 # TESTS
-test: tools-check
+test: tools-check idf-check
 	SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_OUT=$(BUILD_DIR)/test \
 	  scripts/run_tests.sh $(TEST_LIST)
 
@@ -55,7 +55,13 @@ model:
 
 # GENERATED IDF VECTORS
 idf-vectors:
-	$(PYTHON) scripts/idf_vectors.py > dv/tests/cases/idf_vectors.hex
+	$(PYTHON) scripts/idf_vectors.py dv/tests/cases/idf_vectors.hex
+
+# the committed vectors must match their generator
+idf-check:
+	mkdir -p $(BUILD_DIR)
+	$(PYTHON) scripts/idf_vectors.py $(BUILD_DIR)/idf_vectors.hex
+	cmp $(BUILD_DIR)/idf_vectors.hex dv/tests/cases/idf_vectors.hex
 
 clean:
 	rm -rf $(BUILD_DIR)
