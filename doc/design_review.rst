@@ -1,0 +1,255 @@
+Balcony-SLC design review
+=========================
+
+The plan was reviewed before design work began. Reviewers who had no part in
+the plan received the requirements and the plan, worked concrete cases
+through it step by step and recomputed its budgets, and reported only faults
+that they could show with a failing case. Every finding was fixed in the plan
+or answered with a reason, and the fixes are part of the architecture.
+
+Later changes to the architecture get the same review.
+
+Ordinary operation
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - OP-1
+     - A full-line write miss to X allocates MSHR m, which is freed two
+       cycles later. A read of X sees the lock at S6 but is pushed into the
+       retry FIFO at S8 after the release, and waits for an event that has
+       already happened. The retry head blocks for ever.
+     - serious
+     - Retry readiness is a level test of the holder's current locks, made
+       at the push and in every cycle.
+     - Directed: full-line write miss, then a read of the same line in the
+       next cycle and no later traffic. The watchdog must not fire.
+       Planned.
+   * - OP-2
+     - Two partial writes to one resident line run their read-merge-writes
+       in consecutive cycles. The second reads before the first's write
+       lands, and an acknowledged write is lost. A read right behind a merge
+       returns old data.
+     - serious
+     - Same-location interlock in the data pipeline. A merge takes two
+       slots. The ECC correction write obeys the same rule.
+     - Directed: back-to-back partial writes from two ports to one line with
+       the data-op queue backed up, then a read. Planned.
+   * - OP-3
+     - A miss on X evicts dirty V. While V's writeback is in flight, a
+       non-allocating write to V sends a second downstream write, and the
+       memory reorders the two IDs so the old data lands last. Reinstalling
+       and evicting V again gives the same result.
+     - serious
+     - Writeback trackers lock V's line address until B returns.
+     - Directed, with the memory model reordering IDs: dirty eviction of V,
+       then a write-around to V, and a full-line write and eviction of V.
+       Planned.
+   * - OP-4
+     - A 16-beat Device read returns on master 0 while slices 1 to 3 return
+       hits to port 0. With a round-robin ROB write port, pass-through beats
+       that the always-high RREADY cannot stall are dropped.
+     - serious
+     - Pass-through beats take the ROB write port with strict priority.
+     - Directed: a long pass-through read concurrent with read hits to the
+       same port. Planned.
+   * - OP-5
+     - A long Device write holds downstream W on master p until its WLAST
+       arrives upstream. Slice p's writebacks queue behind it and S0
+       admission stops. A master whose W waits on its own read from slice p
+       deadlocks.
+     - serious
+     - Store and forward. The AW goes downstream only when the whole burst
+       is in the 8 KiB port write buffer.
+     - Directed: a 256-beat pass-through write with W trickling in slowly,
+       concurrent with dirty-miss traffic on slice p. Planned.
+   * - OP-6
+     - The data-op queue is not credited, so S8 can block.
+     - minor
+     - Two data-op entries are reserved at S0 for every admitted op.
+     - Assertion: S8 never finds the data-op queue full. Planned.
+   * - OP-7
+     - A non-cacheable access to a line that is dirty in the cache sees or
+       leaves stale data.
+     - minor
+     - The interface specification states the outcome. Software cleans or
+       invalidates first.
+     - Directed test of the stated outcome. Planned.
+   * - OP-8
+     - With one replay at a time, the retry FIFO drains at one entry per
+       nine cycles.
+     - minor
+     - Ready entries replay back to back. A younger same-line replay behind
+       a failed one is squashed.
+     - Random test with many requests to few lines, reporting retry
+       occupancy. Planned.
+   * - OP-9
+     - A 256-beat pass-through read that needs all 128 ROB lines starves
+       under first-come reservation.
+     - minor
+     - Reservations are granted in acceptance order.
+     - Directed: a maximum-length pass-through read during read traffic.
+       Planned.
+
+Limits, errors and mode changes
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - LE-1
+     - A partial write miss is acknowledged once it is in the MSHR. Its fill
+       then returns SLVERR, and the invalidating pass drops the acknowledged
+       bytes.
+     - serious
+     - The merge buffer leaves as a masked downstream write before the line
+       is invalidated. Only an error on that B loses data, and it is
+       reported.
+     - Directed: SLVERR on the fill of a partial write miss, then a read of
+       the bytes from memory. Planned.
+   * - LE-2
+     - A dirty victim with an uncorrectable error is dropped, and the next
+       read returns stale memory data with OKAY. In the skewed build a
+       relocation write recomputes ECC and erases the poison of a moved
+       dirty line.
+     - serious
+     - Poisoned-line table of 8 entries per slice. Poison flags travel
+       through the swap buffer and writeback staging. A clean line in motion
+       is refetched.
+     - Directed: double-bit error in a dirty victim, then in a dirty line in
+       motion, each followed by reads. Planned.
+   * - LE-3
+     - A clean line holds a latent double-bit error. Read R0 commits, then
+       full-line write W1 commits. R0's data op finds the error and is sent
+       back, W1 writes, and R0's refetch overwrites W1.
+     - serious
+     - The data pipeline holds while a reserved MSHR refetches the line in
+       place, and each data op carries the dirty state its commit saw.
+       Sending ops back was rejected, since it needs retry slots after S8
+       and adds a lock race. The hold keeps order, and the event is rare.
+     - Directed: double-bit error in a clean line, then a read, a full-line
+       write and a partial write to it. Planned.
+   * - LE-4
+     - Decoupled build. Miss M draws data entry D, whose owner T is in row
+       r. The relocation of row r captures T and moves it, M's owner
+       invalidation misses it, and T ends up pointing at X's data.
+     - serious
+     - The row capture is abandoned while a captured entry's data entry is
+       locked. The evict pass reads the reverse pointer afresh and checks
+       the owner.
+     - Directed, decoupled build: a forced draw of an entry whose owner is in
+       the row being relocated. Planned.
+   * - LE-5
+     - Decoupled build. After a whole-cache invalidate overlapping traffic, a
+       sequential free pointer hands out an entry that a new line already
+       uses.
+     - serious
+     - The sequential pointer is used only after reset, and every draw
+       checks the reverse pointer.
+     - Directed: whole-cache invalidate under traffic, then misses, then the
+       pointer-bijection walk. Planned.
+   * - LE-6
+     - A clean's B returns SLVERR. The line stays marked clean, and its good
+       data is dropped at the next eviction.
+     - minor
+     - The line is marked dirty again if it is still resident.
+     - Directed: SLVERR on a maintenance clean writeback. Planned.
+   * - LE-7
+     - Decoupled build. A row can hold 24 lines in motion, but the swap
+       buffer has 16 entries.
+     - minor
+     - The decoupled build writes in place and has 24 relocation trackers.
+     - Relocation test in the decoupled build at full occupancy. Planned.
+   * - LE-8
+     - The reset key (zero) indexes the cache until the first transition
+       ends.
+     - minor
+     - Initialization ends only after the first key is in the current slot.
+     - Directed: reset with the entropy source held back. READY stays low.
+       Planned.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - BU-1
+     - Decoupled build with 1RW tag RAMs. Global eviction costs four tag
+       slots per miss (two reads and two stolen writes), which caps
+       streaming at 50% R busy against the 85% target. Relocation source
+       invalidates need a fresh read.
+     - serious
+     - 1R1W tag banks with one way per bank, so writes are blind and free.
+       The evict pass costs one slot, for a load of 0.85.
+     - Streaming-miss target test, decoupled build. Planned.
+   * - BU-2
+     - Skewed relocation. The in-order data queue idles while each
+       destination write waits for its source read, 3 to 4 cycles per move.
+       The data pipeline reaches 0.875 to 1.0 and the 3-point target fails.
+     - serious
+     - The destination write is enqueued as its own op once its data is
+       complete, for a load of 0.75.
+     - Relocation-cost target test, skewed build. Planned.
+   * - BU-3
+     - A rekey during streaming dirty misses overloads the tag pipeline, the
+       data pipeline, W and the MSHRs, because relocation draws on the 64
+       demand MSHRs.
+     - serious
+     - Relocation trackers are separate from the MSHRs. The streaming target
+       is measured with rekeying off, since the requirements state the
+       relocation cost only against read hits, and the rekey-on figure is
+       reported. Overdue relocation takes priority, so its rate in accesses
+       holds.
+     - Streaming test run with rekeying off and on, the second reported.
+       Planned.
+   * - BU-4
+     - With 32 reads per port, single-line reads allow 128 lines in flight,
+       which gives 49% R busy.
+     - minor
+     - The streaming test uses INCR bursts of four lines.
+     - Streaming test definition. Planned.
+   * - BU-5
+     - Victims turn clean under random replacement, and the budget table
+       lacked the tag pipeline row.
+     - minor
+     - The cache is pre-dirtied and the measurement window is short. The row
+       is in the table.
+     - Streaming test definition. Planned.
+   * - BU-6
+     - MSHR hold time includes the writeback B latency.
+     - minor
+     - Writeback trackers are separate, and the MSHR is released at fill.
+     - Streaming test with the memory model's write latency raised to 140
+       cycles. Planned.
+   * - BU-7
+     - An address walk over up to a cache's worth of lines is 16 times
+       slower than an array walk.
+     - minor
+     - Above 1,024 lines per slice the engine walks the array.
+     - Maintenance test at both sizes. Planned.
+   * - BU-8
+     - In the decoupled build, S7 holds a popcount, a compare and a random
+       pick.
+     - note
+     - None needed. They run in parallel.
+     - Synthesis timing report. Planned.

@@ -1,0 +1,1876 @@
+Balcony-SLC interface specification
+===================================
+
+Balcony-SLC is a 4 MiB memory-side cache for a multi-tenant server chip. It
+has four 1 MiB slices behind four AXI4 slave ports, and each slice owns one
+AXI4 master port to the memory controller. A cacheable request is cut into
+64-byte line requests at its port. Each line goes to one slice by a fixed
+hash of its address and is looked up there under a keyed index, so the
+placement of a line cannot be predicted without the key. The key comes from
+the chip's entropy source and can be replaced under live traffic.
+
+This document states what is seen at the ports and registers. A reference
+model and its tests are written from it. Where it and the RTL disagree, this
+document decides which one is fixed.
+
+We use these terms throughout.
+
+* A *line* is 64 aligned bytes. Its *line address* is ``la = PA[39:6]``.
+* A *line request* is the part of an upstream burst that falls in one line.
+* A line is *resident* when a valid tag entry holds it.
+* *Pass-through* traffic is not looked up in the cache.
+* A *transition* is the period after a new key is taken, while lines are
+  moved from their old-key rows to their new-key rows.
+
+Builds and parameters
+---------------------
+
+One top module, ``bslc_top``, serves both builds. The build parameter selects
+the organization of the slice arrays, and nothing else differs at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``BUILD``
+     - 0
+     - 0 selects the skewed build (16 way banks of ``ROWS`` rows per slice).
+       1 selects the decoupled build (two skews of 12 tag ways, 24,576 tags
+       for 16,384 data entries per slice at full size). The decoupled build
+       is not yet available.
+   * - ``ROWS``
+     - 1024
+     - Rows per tag bank, a power of two up to 1,024. A slice holds
+       ``16 * ROWS`` lines. Layout runs use 128 (128 KiB per slice).
+   * - ``MSHRS``
+     - 64
+     - Miss status holding registers per slice, at most 64.
+   * - ``WBTS``
+     - 64
+     - Writeback trackers per slice, at most 64.
+   * - ``RETRY_DEPTH``
+     - 32
+     - Entries of the retry FIFO per slice.
+
+We write ``ROW_W`` for ``log2(ROWS)``. Figures in this document are for the
+defaults unless a formula is given.
+
+Ports
+-----
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 10 66
+
+   * - Signal
+     - Width
+     - Direction
+     - Description
+   * - ``clk``
+     - 1
+     - in
+     - The one clock of the block, 320 MHz. Every port is sampled on its
+       rising edge.
+   * - ``rst_n``
+     - 1
+     - in
+     - Active-low reset. Assertion is asynchronous. Deassertion is
+       synchronized inside the block with two flops.
+
+Upstream AXI4 slave ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The four slave ports are packed into shared vectors. Port ``p`` (0 to 3) of a
+signal of width ``W`` per port occupies bits ``[p*W +: W]``. The ports follow
+AXI4 with 256-bit data, 40-bit addresses and 8-bit IDs. There is no WID,
+AxREGION or user signal other than AxUSER.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Signal
+     - Width per port
+     - Direction
+     - Description
+   * - ``s_axi_awid``
+     - 8
+     - in
+     - Write ID.
+   * - ``s_axi_awaddr``
+     - 40
+     - in
+     - Physical byte address.
+   * - ``s_axi_awlen``
+     - 8
+     - in
+     - Beats minus one.
+   * - ``s_axi_awsize``
+     - 3
+     - in
+     - Bytes per beat as a power of two, 0 to 5.
+   * - ``s_axi_awburst``
+     - 2
+     - in
+     - FIXED, INCR or WRAP.
+   * - ``s_axi_awlock``
+     - 1
+     - in
+     - Exclusive access. Treated as a normal access.
+   * - ``s_axi_awcache``
+     - 4
+     - in
+     - Memory type and allocation hints (see `Transactions`_).
+   * - ``s_axi_awprot``
+     - 3
+     - in
+     - Forwarded on pass-through writes, otherwise ignored.
+   * - ``s_axi_awqos``
+     - 4
+     - in
+     - Forwarded on pass-through writes, otherwise ignored.
+   * - ``s_axi_awuser``
+     - 4
+     - in
+     - Partition ID.
+   * - ``s_axi_awvalid``
+     - 1
+     - in
+     -
+   * - ``s_axi_awready``
+     - 1
+     - out
+     - Low in reset, during initialization, and while the port holds 16
+       writes that have not received B.
+   * - ``s_axi_wdata``
+     - 256
+     - in
+     - Byte ``j`` of a beat is ``wdata[8j+7:8j]``.
+   * - ``s_axi_wstrb``
+     - 32
+     - in
+     - Byte strobes.
+   * - ``s_axi_wlast``
+     - 1
+     - in
+     -
+   * - ``s_axi_wvalid``
+     - 1
+     - in
+     -
+   * - ``s_axi_wready``
+     - 1
+     - out
+     - Low in reset, during initialization and while the write buffer is
+       full.
+   * - ``s_axi_bid``
+     - 8
+     - out
+     -
+   * - ``s_axi_bresp``
+     - 2
+     - out
+     - OKAY, SLVERR or DECERR. Never EXOKAY.
+   * - ``s_axi_bvalid``
+     - 1
+     - out
+     -
+   * - ``s_axi_bready``
+     - 1
+     - in
+     -
+   * - ``s_axi_arid``
+     - 8
+     - in
+     - Read ID.
+   * - ``s_axi_araddr``
+     - 40
+     - in
+     -
+   * - ``s_axi_arlen``
+     - 8
+     - in
+     -
+   * - ``s_axi_arsize``
+     - 3
+     - in
+     -
+   * - ``s_axi_arburst``
+     - 2
+     - in
+     -
+   * - ``s_axi_arlock``
+     - 1
+     - in
+     - Treated as a normal access.
+   * - ``s_axi_arcache``
+     - 4
+     - in
+     -
+   * - ``s_axi_arprot``
+     - 3
+     - in
+     - Forwarded on pass-through reads, otherwise ignored.
+   * - ``s_axi_arqos``
+     - 4
+     - in
+     - Forwarded on pass-through reads, otherwise ignored.
+   * - ``s_axi_aruser``
+     - 4
+     - in
+     - Partition ID.
+   * - ``s_axi_arvalid``
+     - 1
+     - in
+     -
+   * - ``s_axi_arready``
+     - 1
+     - out
+     - Low in reset, during initialization, and while the port holds 32
+       reads whose last beat has not been sent.
+   * - ``s_axi_rid``
+     - 8
+     - out
+     -
+   * - ``s_axi_rdata``
+     - 256
+     - out
+     - Not specified on a beat whose RRESP is not OKAY.
+   * - ``s_axi_rresp``
+     - 2
+     - out
+     - OKAY, SLVERR or DECERR. Never EXOKAY.
+   * - ``s_axi_rlast``
+     - 1
+     - out
+     -
+   * - ``s_axi_rvalid``
+     - 1
+     - out
+     -
+   * - ``s_axi_rready``
+     - 1
+     - in
+     -
+
+Each port accepts up to 32 reads and 16 writes outstanding. A read is
+outstanding from its AR handshake to its last R handshake, and a write from
+its AW handshake to its B handshake. The write buffer of a port holds 128
+lines (8 KiB), so any legal burst fits in it.
+
+Downstream AXI4 master ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Master ``m`` serves slice ``m``, and it also carries the pass-through traffic
+of upstream port ``m``. The vectors are packed like the slave ports. There are
+no user signals.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Signal
+     - Width per port
+     - Direction
+     - Description
+   * - ``m_axi_awid``, ``m_axi_arid``
+     - 8
+     - out
+     - See the ID table below.
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - 40
+     - out
+     -
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - 8
+     - out
+     -
+   * - ``m_axi_awsize``, ``m_axi_arsize``
+     - 3
+     - out
+     -
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - 2
+     - out
+     -
+   * - ``m_axi_awlock``, ``m_axi_arlock``
+     - 1
+     - out
+     - Always 0.
+   * - ``m_axi_awcache``, ``m_axi_arcache``
+     - 4
+     - out
+     - 4'b0011 for slice traffic, the upstream value for pass-through.
+   * - ``m_axi_awprot``, ``m_axi_arprot``
+     - 3
+     - out
+     - 3'b000 for slice traffic, the upstream value for pass-through.
+   * - ``m_axi_awqos``, ``m_axi_arqos``
+     - 4
+     - out
+     - 0 for slice traffic, the upstream value for pass-through.
+   * - ``m_axi_awvalid``, ``m_axi_arvalid``
+     - 1
+     - out
+     -
+   * - ``m_axi_awready``, ``m_axi_arready``
+     - 1
+     - in
+     -
+   * - ``m_axi_wdata``
+     - 256
+     - out
+     -
+   * - ``m_axi_wstrb``
+     - 32
+     - out
+     -
+   * - ``m_axi_wlast``
+     - 1
+     - out
+     -
+   * - ``m_axi_wvalid``
+     - 1
+     - out
+     -
+   * - ``m_axi_wready``
+     - 1
+     - in
+     -
+   * - ``m_axi_bid``
+     - 8
+     - in
+     -
+   * - ``m_axi_bresp``
+     - 2
+     - in
+     -
+   * - ``m_axi_bvalid``
+     - 1
+     - in
+     -
+   * - ``m_axi_bready``
+     - 1
+     - out
+     - High outside reset.
+   * - ``m_axi_rid``
+     - 8
+     - in
+     -
+   * - ``m_axi_rdata``
+     - 256
+     - in
+     -
+   * - ``m_axi_rresp``
+     - 2
+     - in
+     -
+   * - ``m_axi_rlast``
+     - 1
+     - in
+     -
+   * - ``m_axi_rvalid``
+     - 1
+     - in
+     -
+   * - ``m_axi_rready``
+     - 1
+     - out
+     - High outside reset.
+
+Every slice transaction moves one line. It is an INCR burst of two beats
+(AxLEN 1, AxSIZE 5) at a line-aligned address. The downstream ID tells the
+memory model what the transaction is for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - ID
+     - Channel
+     - Transaction
+   * - 0 to ``MSHRS-1``
+     - read
+     - Line fill for the MSHR of that index.
+   * - 0x40
+     - read
+     - Refetch of a clean line after an uncorrectable data error.
+   * - 0 to ``WBTS-1``
+     - write
+     - Writeback by the tracker of that index: a dirty victim, a line
+       evicted by relocation, a clean by maintenance or a non-allocating
+       write miss.
+   * - 0x41
+     - write
+     - Write-out of merged write bytes after a failed fill.
+   * - 0x80
+     - read and write
+     - Pass-through of upstream port ``m``.
+
+Writebacks of whole lines set every strobe. A non-allocating write miss and
+the write-out after a failed fill carry the byte mask of the bytes written,
+so a beat can have some or all strobes low. The downstream side must return
+R and B with the ID of the request. It may reorder responses of different
+IDs. Slice transactions never reuse an ID that is still outstanding.
+Pass-through transactions of one port share ID 0x80 on each channel, so the
+memory returns them in order.
+
+APB4 register port
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Signal
+     - Width
+     - Direction
+     - Description
+   * - ``apb_psel``
+     - 1
+     - in
+     -
+   * - ``apb_penable``
+     - 1
+     - in
+     -
+   * - ``apb_pwrite``
+     - 1
+     - in
+     -
+   * - ``apb_paddr``
+     - 12
+     - in
+     - Byte address. An access with bits [1:0] not zero is unmapped.
+   * - ``apb_pwdata``
+     - 32
+     - in
+     -
+   * - ``apb_pstrb``
+     - 4
+     - in
+     - A write updates only the bytes whose strobe is set.
+   * - ``apb_pprot``
+     - 3
+     - in
+     - Ignored.
+   * - ``apb_prdata``
+     - 32
+     - out
+     - Zero on writes and on errors.
+   * - ``apb_pready``
+     - 1
+     - out
+     - Low in reset, high otherwise. There are no wait states.
+   * - ``apb_pslverr``
+     - 1
+     - out
+     - Set in the access phase of an access to an unmapped address or of a
+       write to a read-only register. Such a write changes nothing.
+
+The register port works from reset release. It does not wait for
+initialization.
+
+Key port
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Signal
+     - Width
+     - Direction
+     - Description
+   * - ``key_valid``
+     - 1
+     - in
+     - The entropy source offers a key.
+   * - ``key_data``
+     - 128
+     - in
+     - Key ``K[127:0]``, sampled at the handshake.
+   * - ``key_ready``
+     - 1
+     - out
+     - The block takes a key in a cycle with ``key_valid`` and
+       ``key_ready`` both high.
+
+After reset ``key_ready`` is high until the first key is taken. That key
+indexes the cache from the start, and the cache is never indexed with any
+other value. Afterwards ``key_ready`` is high only while ``CTRL.REKEY_EN`` is
+set and no transition runs, so a key is refused until the previous epoch has
+finished. In this build the transition logic is not present, and
+``key_ready`` stays low once the first key is in. No register or port ever
+returns a key.
+
+Interrupt
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Signal
+     - Width
+     - Direction
+     - Description
+   * - ``irq``
+     - 1
+     - out
+     - Level interrupt, active high, driven from a flop. It is high in the
+       cycle after any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set, and low
+       in the cycle after none is.
+
+Address mapping
+---------------
+
+Slice and tag
+~~~~~~~~~~~~~
+
+A line address is folded into a slice number by XOR of its seventeen 2-bit
+pairs. The tag stored in the slice is the line address without its two low
+bits.
+
+.. code-block:: text
+
+   la    = PA[39:6]                                   34 bits
+   slice = la[1:0] ^ la[3:2] ^ ... ^ la[33:32]        2 bits
+   tag   = la[33:2]                                   32 bits
+
+Because ``la[1:0]`` enters the fold once, it is recovered from the slice and
+the tag, and a slice number and tag give back the physical line address.
+
+.. code-block:: text
+
+   la[1:0] = slice ^ la[3:2] ^ la[5:4] ^ ... ^ la[33:32]
+   PA      = {tag, la[1:0], 6'b0}
+
+The hash does not depend on the key. Consecutive lines go to different
+slices, and any aligned group of four lines covers all four slices.
+
+Rows
+~~~~
+
+The tag is the input of the index derivation function (IDF), keyed by the
+key of the slot in use. The IDF gives one 10-bit row field per bank, and a
+build with fewer rows uses the low ``ROW_W`` bits of each field.
+
+* Skewed build. Three IDF lanes give a 192-bit value ``C = {O_2, O_1, O_0}``.
+  The row of bank ``b`` (0 to 15) is ``C[10b+9:10b]``, cut to ``ROW_W`` bits.
+  Bits 191 to 160 of ``C`` are not used.
+* Decoupled build. One lane is used. The row of skew ``s`` (0 or 1) is
+  ``O_0[10s+9:10s]``, cut to ``ROW_W`` bits, and the twelve ways of a skew
+  share that row.
+
+Each slice has two key slots, A (0) and B (1). ``STATUS.EPOCH`` names the
+current slot. Outside a transition a lookup uses the rows of the current
+key. During a transition the other slot holds the next key, and each slice
+keeps a relocation pointer ``P`` (0 to ``ROWS``). With ``old_b`` and
+``new_b`` the rows of bank ``b`` under the current and the next key, a lookup
+in bank ``b`` uses
+
+.. code-block:: text
+
+   row_b = (old_b >= P) ? old_b : new_b
+
+Rows below ``P`` have been relocated. A tag entry records in its epoch bit
+the slot whose key produced its row. When the transition ends the next key
+becomes current, ``STATUS.EPOCH`` flips and ``P`` no longer applies.
+
+A line can sit only at the row of its bank that a lookup of its address
+would use. A residency check rebuilds the line address of a valid entry from
+its slice ``s`` and tag ``t``, and accepts the entry in bank ``b``, row
+``r``, with epoch ``e``, when all of these hold:
+
+* ``r`` equals the bank-``b`` row of ``t`` under the key of slot ``e``.
+* Outside a transition, ``e`` is the current slot.
+* During a transition, an entry of the current slot has ``r >= P``, and an
+  entry of the next slot has ``old_b < P`` for its tag.
+* No other valid entry, in any slice, bank or epoch, holds the same line.
+
+Data location
+~~~~~~~~~~~~~
+
+In the skewed build the data of the line in bank ``b`` at row ``r`` is data
+entry ``d = {b[3:0], r[ROW_W-1:0]}``. In the decoupled build a tag entry
+carries a 14-bit forward pointer to its data entry, and the reverse-pointer
+array maps each data entry back to its tag.
+
+Index derivation function
+-------------------------
+
+The IDF is a 64-bit Feistel permutation of six rounds on 32-bit halves,
+keyed by the 128-bit key. It uses only XOR, rotation and a 4-bit S-box, and
+has no adder. We claim no cryptographic strength for it. It sits behind the
+cipher interface below, so a vetted cipher can replace it without other
+changes.
+
+Key schedule
+~~~~~~~~~~~~
+
+The key ``K[127:0]`` is split into four words ``W_j = K[32j+31:32j]``. Round
+``i`` (0 to 5) uses
+
+.. code-block:: text
+
+   k_i = W[i mod 4] ^ rotl(W[(i+1) mod 4], 13) ^ RC_i
+
+where ``rotl`` is a 32-bit rotate left and the round constants are
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``RC_0``
+     - ``RC_1``
+     - ``RC_2``
+     - ``RC_3``
+     - ``RC_4``
+     - ``RC_5``
+   * - 243F6A88
+     - 85A308D3
+     - 13198A2E
+     - 03707344
+     - A4093822
+     - 299F31D0
+
+Round function
+~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   F(x, k):
+     u = x ^ k
+     s = S applied to each nibble u[4n+3:4n], n = 0..7
+     F = s ^ rotl(s, 5) ^ rotl(s, 17)
+
+The S-box maps ``x`` to ``S[x]``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - x
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - A
+     - B
+     - C
+     - D
+     - E
+     - F
+   * - S[x]
+     - C
+     - 5
+     - 6
+     - B
+     - 9
+     - 0
+     - A
+     - D
+     - 3
+     - E
+     - F
+     - 8
+     - 4
+     - 7
+     - 1
+     - 2
+
+Rounds and lanes
+~~~~~~~~~~~~~~~~
+
+The block input for lane ``n`` (0 to 3) and tag ``t`` is ``L_0 = {30'b0,
+n[1:0]}`` and ``R_0 = t``. Round ``i`` (0 to 5) computes
+
+.. code-block:: text
+
+   L_(i+1) = R_i
+   R_(i+1) = L_i ^ F(R_i, k_i)
+
+The output block is ``O_n = {L_6, R_6}``, with ``L_6`` in bits 63 to 32.
+The lane number in ``L_0`` gives each lane a different output for one
+tag. Lanes 0 to 2 serve the rows. Lane 3 is reserved for the victim
+selection generator and is never used for rows.
+
+Cipher interface and latency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cipher sits behind one interface (``bslc_idf_cipher``) with a fixed
+latency of three cycles. Two rounds are computed per stage, and each stage
+ends in a register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Signal
+     - Width
+     - Direction
+     - Description
+   * - ``key``
+     - 128
+     - in
+     - Must stay stable while blocks are in flight.
+   * - ``in_valid``
+     - 1
+     - in
+     -
+   * - ``in_block``
+     - 64
+     - in
+     - ``{L_0, R_0}``.
+   * - ``out_valid``
+     - 1
+     - out
+     - ``in_valid`` delayed by three cycles.
+   * - ``out_block``
+     - 64
+     - out
+     - ``{L_6, R_6}`` of the block presented three cycles earlier.
+
+A block presented in cycle ``n`` appears at the output in cycle ``n+3``, and
+a new block can be presented every cycle. A replacement cipher must keep the
+width, the latency and the one-block-per-cycle rate. The rows are then taken
+from its output exactly as above. Each slice has one instance per lane and
+per key slot, so the skewed build runs six per slice for rows and the
+decoupled build two.
+
+Worked example
+~~~~~~~~~~~~~~
+
+The key is ``K = 000102030405060708090A0B0C0D0E0F`` (hex, bit 127 first),
+so ``W_0 = 0C0D0E0F``, ``W_1 = 08090A0B``, ``W_2 = 04050607`` and
+``W_3 = 00010203``. The address is ``PA = 87_6543_21C0``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Value
+     - Result (hex unless noted)
+   * - ``la``
+     - 2_1D95_0C87
+   * - slice
+     - 1
+   * - tag
+     - 8765_4321
+   * - ``la[1:0]`` recovered
+     - 3
+   * - ``k_0`` to ``k_5``
+     - 09730586, 2D6AE258, 375CEC29, A2B090C6, 8945572C, 8156DB5B
+   * - lane 0, ``(L_i, R_i)`` for i = 1 to 6
+     - (87654321, 2FF3A7EE), (2FF3A7EE, BD4C4F2E), (BD4C4F2E, 0CAA5B3D),
+       (0CAA5B3D, F7ABE0A6), (F7ABE0A6, E5F5D3DB), (E5F5D3DB, E75117F8)
+   * - ``O_0``
+     - E5F5D3DB_E75117F8
+   * - ``O_1``
+     - 09ACBF52_89F184D5
+   * - ``O_2``
+     - 559044ED_68930B44
+   * - skewed rows, banks 0 to 15, ``ROWS`` 1024 (decimal)
+     - 1016, 69, 629, 879, 467, 381, 350, 531, 497, 162, 1013, 690, 9, 721,
+       304, 418
+   * - skewed rows, banks 0 to 15, ``ROWS`` 128 (decimal)
+     - 120, 69, 117, 111, 83, 125, 94, 19, 113, 34, 117, 50, 9, 81, 48, 34
+   * - decoupled rows, skews 0 and 1, ``ROWS`` 1024 (decimal)
+     - 1016, 69
+
+Two short checks help when a model disagrees. ``S`` applied to ``01234567``
+gives ``C56B90AD``, and ``F(0, 0)`` is ``CCCCCCCC``. With the all-zero key,
+lane 0 of tag 0 gives ``5E982076_8853EB39``.
+
+Transactions
+------------
+
+Memory types
+~~~~~~~~~~~~
+
+AxCACHE selects how a transaction is handled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - AxCACHE[1]
+     - AxCACHE[3:2]
+     - Handling
+   * - 0
+     - any
+     - Device. Passed through.
+   * - 1
+     - 00
+     - Normal non-cacheable. Passed through.
+   * - 1
+     - not 00
+     - Cacheable. Cut into line requests and looked up.
+
+AxCACHE[0] is ignored. Write-through types are handled as write-back, since
+the block never writes through.
+
+The block assumes legal AXI4 transactions. The outcome of a reserved
+AxBURST value or of a burst that crosses a 4 KiB boundary is not specified.
+
+Cacheable transactions
+~~~~~~~~~~~~~~~~~~~~~~
+
+A cacheable burst of any type, size and alignment is cut into line requests,
+one for each line it touches. The beats of a FIXED burst fall in one line and
+are served by one line request. On a FIXED write the later beat wins for
+each byte. On a FIXED read every beat returns the same data. Read bytes
+outside the bytes addressed by a beat are not specified.
+
+A line request that hits is served from the cache whatever its allocation
+bits. A miss is handled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Read miss, ARCACHE[2] set
+     - The line is installed. The fill is forwarded to the requester and
+       written into the cache.
+   * - Read miss, ARCACHE[2] clear
+     - The line is read from memory and forwarded. It is not installed.
+   * - Write miss, AWCACHE[3] set, every byte of the line written
+     - The line is installed from the write data and marked dirty. Memory is
+       not read.
+   * - Write miss, AWCACHE[3] set, some bytes not written
+     - The line is installed, read from memory and merged under the byte
+       mask. It is marked dirty.
+   * - Write miss, AWCACHE[3] clear
+     - The written bytes go to memory as a masked write. The line is not
+       installed.
+
+A write hit merges the written bytes into the line and marks it dirty. A
+dirty victim is written back to memory whole. A clean victim is dropped.
+
+A cacheable write is acknowledged per line when its bytes are in the cache
+(in the line or the MSHR of its miss), before any memory write. A
+non-allocating write miss is acknowledged when its downstream B returns. B
+is sent once every line of the burst is acknowledged, and carries the worst
+response of its lines (DECERR over SLVERR over OKAY). Each line of a read
+carries its own response on the beats that return it.
+
+Pass-through
+~~~~~~~~~~~~
+
+Device and Normal non-cacheable transactions are neither cut nor looked up.
+A pass-through transaction of upstream port ``p`` goes whole to downstream
+master ``p`` with ID 0x80 and with its address, length, size, burst, cache,
+protection and QoS values unchanged. AxLOCK is sent as 0 and AxUSER is
+dropped. The downstream response codes return unchanged.
+
+A pass-through write is stored and forwarded. Its AW is presented downstream
+only when the whole burst is in the port's write buffer, and the W beats then
+follow back to back as the downstream side accepts them. Its B is sent
+upstream when the downstream B returns.
+
+Exclusive accesses
+~~~~~~~~~~~~~~~~~~
+
+AxLOCK is ignored. An exclusive read is served as a normal read, and an
+exclusive write is performed as a normal write. The response is OKAY (or an
+error) and never EXOKAY, which tells the master that exclusive access is not
+supported.
+
+Partitions
+~~~~~~~~~~
+
+AxUSER[3:0] of a cacheable transaction is its partition ID. It is used in
+four places.
+
+* The crossbar arbitrates between ports by partition weight
+  (``PART_WEIGHT``).
+* A line installed by a request belongs to the partition of that request.
+  Later hits from other partitions do not change the owner.
+* Hit and miss counters count the partition of the request, and occupancy
+  counters count the owner of each resident line.
+* Maintenance by partition acts on the lines that the partition owns.
+
+AxUSER of a pass-through transaction is ignored, and pass-through traffic is
+not counted.
+
+Victim selection
+~~~~~~~~~~~~~~~~
+
+A fill chooses among its candidate locations, one row in each of the 16
+banks in the skewed build. Locations held by an operation in flight are
+excluded, invalid locations are preferred, and the choice among the rest is
+pseudo-random from a keyed generator. When the requesting partition holds at
+least ``PART_CAP / 4`` lines in the slice (integer division), the fill
+replaces one of that partition's own lines among the candidates if there is
+one, and otherwise follows the normal rule. A cap therefore limits where a
+partition allocates and never stalls it. A request whose candidates are all
+held waits and retries.
+
+In the decoupled build a fill takes an invalid unlocked tag in the skew that
+has more of them (a random skew on a tie). Its data entry is drawn at random
+over the whole slice, except that entries are handed out in order after
+reset until the first wrap. An entry held by an operation in flight is not
+used. The line that owns the drawn entry is evicted, and written back if
+dirty. When neither skew has an invalid tag, a random tag of the two rows is
+evicted and its data entry is reused.
+
+The reference model cannot predict the chosen way. It accepts any choice
+that the rules above allow, and checks the result through the residency
+check and the data it reads back.
+
+Ordering
+--------
+
+One line lives in exactly one slice, and that slice applies the requests for
+the line one at a time in the order they reach it. Each line request is
+applied whole, so a read of a line never returns part of a line write. A
+burst that spans lines is not atomic, because each of its lines is ordered
+on its own. Same-ID order at a port is restored by the port's reorder buffer
+for reads and by its B tracker for writes.
+
+The table gives the outcome wherever requests meet on one address or
+resource. "Free" means that either order can be observed and the reference
+model must accept both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Reads of one port with the same ID, in one slice or across slices
+     - R beats leave in AR order. When a burst spans two slices and the
+       second slice answers first, its lines wait in the reorder buffer.
+   * - Reads of one port with different IDs
+     - Free. Their beats may interleave at line boundaries, and the beats of
+       one line request are never split by another ID.
+   * - Writes of one port with the same ID
+     - B responses leave in AW order.
+   * - Writes of one port with different IDs
+     - The B order is free. Two cacheable writes of one port to the same
+       line take effect in AW order whatever their IDs, because W data
+       arrives in AW order and each line is issued as soon as its data is
+       complete.
+   * - Writes to one line from two ports, in flight together
+     - Free. The line ends as if the two writes were applied one after the
+       other in some order. A byte written by both holds the value of the
+       one applied last.
+   * - A read and a write of one line in flight together, from one port or
+       two
+     - Free. The read returns the line either without or with all the
+       bytes of that write.
+   * - A cacheable read whose AR handshake follows the B handshake of a
+       cacheable write to the same bytes, on any port
+     - The read returns that write's data or the data of a later write.
+   * - Two reads of one line from one port with the same ID
+     - The second returns data no older than the first.
+   * - Two misses to one line, the first one allocating
+     - One fill is fetched. The later request waits for it and then hits.
+       After a non-allocating miss the later request waits and then
+       fetches the line again.
+   * - A dirty line is evicted and then requested again
+     - The request waits until the writeback has its B, so memory is never
+       read while a write of that line from its slice is in flight. At most
+       one write of a line from its slice is in flight at any time.
+   * - A cacheable access and a pass-through access to one line
+     - See `Cacheable and pass-through access to one line`_.
+   * - Pass-through transactions of one port in one direction
+     - Issued downstream in acceptance order under one ID, so they complete
+       in order.
+   * - A pass-through read and a pass-through write to one address
+     - Free, as between AXI4 read and write channels.
+   * - Same-ID transactions of one port, one cacheable and one pass-through
+     - The responses still leave in ID order.
+   * - A write to a line that relocation is moving
+     - Acknowledged without waiting and merged into the moving line. After
+       the move the line holds every acknowledged write in order. A read of
+       a line in motion waits until the move ends. The outcome is the same
+       as without the move.
+   * - A lookup during a transition
+     - Finds the line under whichever key placed it. A line is resident at
+       most once over both keys.
+   * - Maintenance on a line that traffic also reaches
+     - Free between the maintenance step on the line and each request. A
+       write applied before an invalidate is discarded with the line, and
+       one applied after it is handled as a write to a line that is not
+       resident. A write applied before a clean-invalidate is written back.
+       A write applied after a clean leaves the line dirty. Every line resident
+       when the operation starts is acted on once. A line installed after
+       the start may or may not be acted on.
+   * - Maintenance during a transition
+     - Lines under both keys are covered. A line moved by relocation during
+       the operation is neither missed nor acted on twice.
+   * - A register write and traffic in flight
+     - A new weight, cap or relocation period applies to decisions made
+       after the write. No order against requests in flight is promised.
+
+Relocation and maintenance are not present in this build. Their rows state
+the behaviour that those engines must keep.
+
+Cacheable and pass-through access to one line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Pass-through traffic never looks at the cache, so software must keep
+cacheable and pass-through accesses to one line apart. Before a line is
+accessed as non-cacheable it must be cleaned (for reads) or cleaned and
+invalidated (for writes), and it must not be accessed both ways at the same
+time. When software does not do this, the outcome is as follows.
+
+* A pass-through read of a line that is dirty in the cache returns memory's
+  value, not the cached one.
+* A pass-through write neither updates nor invalidates a cached copy. A
+  later cacheable read of a resident line returns the cached data. If the
+  cached line is dirty, its later writeback overwrites the pass-through data
+  in memory.
+* A later cacheable read of a line that is not resident fetches memory's
+  value, which includes completed pass-through writes.
+* A pass-through write and a writeback of the same line can reach memory in
+  either order, because they use different IDs and usually different
+  masters.
+
+Registers
+---------
+
+The register port is APB4 with 32-bit registers at word offsets. Every
+access completes in its first access phase. An access to an unmapped offset,
+or a write to a read-only register, completes with PSLVERR and changes
+nothing. Reserved bits read as zero and ignore writes. Every register takes
+its reset value when ``rst_n`` is asserted.
+
+The access types are RW (read and write), RO (read only), W1C (a write of 1
+clears the bit, a write of 0 has no effect) and WC (readable, any write
+clears). When a hardware event sets a W1C bit in the cycle that software
+clears it, the bit stays set.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x42534C43
+     - Block identifier ("BSLC").
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - see fields
+     - Build and sizes.
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - Control.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - see fields
+     - Initialization, epoch and engine status.
+   * - 0x010
+     - ``RELOC_PERIOD``
+     - RW
+     - 64
+     - Demand accesses per relocated row, per slice.
+   * - 0x014
+     - ``RELOC_PTR``
+     - RO
+     - 0
+     - Lowest relocation pointer over the slices.
+   * - 0x018
+     - ``EPOCH_COUNT``
+     - RO
+     - 0
+     - Finished transitions.
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Interrupt causes.
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Interrupt enables, same bits as ``IRQ_STATUS``.
+   * - 0x030
+     - ``MNT_CTRL``
+     - RW
+     - 0
+     - Maintenance operation and start.
+   * - 0x034
+     - ``MNT_STATUS``
+     - RO
+     - 0
+     - Maintenance progress and result.
+   * - 0x038
+     - ``MNT_LO_L``
+     - RW
+     - 0
+     - Range start, PA[31:0]. Bits [5:0] read as zero.
+   * - 0x03C
+     - ``MNT_LO_H``
+     - RW
+     - 0
+     - Range start, PA[39:32] in bits [7:0].
+   * - 0x040
+     - ``MNT_HI_L``
+     - RW
+     - 0
+     - Range end, inclusive, PA[31:0]. Bits [5:0] read as zero.
+   * - 0x044
+     - ``MNT_HI_H``
+     - RW
+     - 0
+     - Range end, PA[39:32] in bits [7:0].
+   * - 0x050
+     - ``ECC_CORR``
+     - RO
+     - 0
+     - Corrected errors, saturating at 0xFFFFFFFF.
+   * - 0x054
+     - ``ECC_UNCORR``
+     - RO
+     - 0
+     - Uncorrectable errors, saturating at 0xFFFFFFFF.
+   * - 0x058
+     - ``ECC_INFO``
+     - WC
+     - 0
+     - First-error capture. Any write clears it, ``ECC_LOC``,
+       ``ECC_ADDR_L``, ``ECC_ADDR_H`` and both counts.
+   * - 0x05C
+     - ``ECC_LOC``
+     - RO
+     - 0
+     - Location of the captured error.
+   * - 0x060
+     - ``ECC_ADDR_L``
+     - RO
+     - 0
+     - PA[31:0] of the line of the captured error. Bits [5:0] are zero.
+   * - 0x064
+     - ``ECC_ADDR_H``
+     - RO
+     - 0
+     - PA[39:32] of that line in bits [7:0].
+   * - 0x100 + 4p
+     - ``PART_WEIGHT[p]``
+     - RW
+     - 1
+     - Crossbar weight of partition ``p`` (0 to 15) in bits [7:0].
+   * - 0x140 + 4p
+     - ``PART_CAP[p]``
+     - RW
+     - 0x10000
+     - Line cap of partition ``p`` over the whole cache, in bits [16:0].
+   * - 0x200 + 16p
+     - ``PART_HIT[p]``
+     - RO
+     - 0
+     - Hits of partition ``p``, wrapping.
+   * - 0x204 + 16p
+     - ``PART_MISS[p]``
+     - RO
+     - 0
+     - Misses of partition ``p``, wrapping.
+   * - 0x208 + 16p
+     - ``PART_OCC[p]``
+     - RO
+     - 0
+     - Resident lines owned by partition ``p``, in bits [16:0].
+
+Every other offset is unmapped, including 0x20C + 16p.
+
+Fields
+~~~~~~
+
+.. list-table:: ``BUILD``
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Value
+   * - 0
+     - ``DECOUPLED``
+     - The ``BUILD`` parameter (0 skewed, 1 decoupled).
+   * - 7:4
+     - ``ROW_W``
+     - log2 of ``ROWS`` (10 at full size).
+   * - 15:8
+     - ``MSHRS``
+     - The ``MSHRS`` parameter.
+   * - 23:16
+     - ``WBTS``
+     - The ``WBTS`` parameter.
+   * - 31:24
+     - ``RETRY_DEPTH``
+     - The ``RETRY_DEPTH`` parameter.
+
+The full-size skewed build reads 0x204040A0.
+
+.. list-table:: ``CTRL``
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``REKEY_EN``
+     - Allows the key port to take a new key when no transition runs.
+
+.. list-table:: ``STATUS``
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``INIT_DONE``
+     - Initialization has ended and the AXI ports accept transfers.
+   * - 1
+     - ``EPOCH``
+     - The current key slot (0 for A, 1 for B).
+   * - 2
+     - ``TRANSITION``
+     - A transition runs.
+   * - 3
+     - ``MNT_BUSY``
+     - A maintenance operation runs.
+   * - 4
+     - ``KEY_READY``
+     - The value of ``key_ready``.
+
+``STATUS`` is 0 in reset. ``KEY_READY`` rises when reset is released, so
+the register reads 0x10 until the first key is taken.
+
+``RELOC_PERIOD`` holds the period in bits [15:0]. A value of 0 acts as 1.
+``RELOC_PTR`` holds in bits [10:0] the lowest pointer ``P`` over the four
+slices (0 to ``ROWS``), and reads 0 outside a transition. ``EPOCH_COUNT``
+counts finished transitions and wraps. Taking the first key is not a
+transition.
+
+.. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE``
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bit
+     - Field
+     - Set when
+   * - 0
+     - ``ECC_UNCORR``
+     - An uncorrectable error lost data or returned SLVERR (see
+       `Errors`_).
+   * - 1
+     - ``WB_ERR``
+     - A writeback without a waiting requester (victim, relocation
+       eviction, maintenance clean) received SLVERR or DECERR.
+   * - 2
+     - ``MNT_DONE``
+     - A maintenance operation completed.
+   * - 3
+     - ``POISON_OVF``
+     - A slice had to add a line to its full poisoned-line table.
+   * - 4
+     - ``FILL_LOSS``
+     - The write-out of merged bytes after a failed fill received SLVERR
+       or DECERR.
+   * - 5
+     - ``ECC_CORR``
+     - An error was corrected, or a clean line with an uncorrectable data
+       error was refetched.
+   * - 6
+     - ``EPOCH_DONE``
+     - A transition finished.
+
+.. list-table:: ``MNT_CTRL``
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``START``
+     - Writing 1 starts the operation described by the other fields and
+       ``MNT_LO``/``MNT_HI``. Reads as 0.
+   * - 2:1
+     - ``OP``
+     - 1 clean, 2 invalidate, 3 clean-invalidate. 0 is not an operation.
+   * - 4:3
+     - ``SCOPE``
+     - 0 address range, 1 partition, 2 whole cache. 3 is not a scope.
+   * - 11:8
+     - ``PART``
+     - The partition for scope 1.
+
+A start is refused when an operation is already running, when ``OP`` is 0 or
+when ``SCOPE`` is 3. A refused start sets ``MNT_STATUS.REJECTED`` and
+changes nothing else. The range covers every line whose line address lies
+from that of ``MNT_LO`` to that of ``MNT_HI``, both included. A range whose
+start lies above its end is empty, and the operation completes at once.
+The operation reads its fields when it starts, so later register writes do
+not affect it.
+
+.. list-table:: ``MNT_STATUS``
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``BUSY``
+     - The operation runs. Same as ``STATUS.MNT_BUSY``.
+   * - 1
+     - ``DONE``
+     - The last accepted operation completed.
+   * - 2
+     - ``REJECTED``
+     - The last start was refused.
+   * - 3
+     - ``WB_ERROR``
+     - A clean of the last operation received SLVERR or DECERR.
+   * - 7:4
+     - ``SLICE_DONE``
+     - Bit ``s`` is set when slice ``s`` has finished its part.
+
+An accepted start clears ``DONE``, ``REJECTED``, ``WB_ERROR`` and
+``SLICE_DONE`` and sets ``BUSY``. The operation completes when every slice
+has finished and every writeback it caused has its B. Then ``BUSY`` falls,
+``DONE`` is set and ``IRQ_STATUS.MNT_DONE`` is set.
+
+.. list-table:: ``ECC_INFO``
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``VALID``
+     - An error is captured.
+   * - 1
+     - ``UNCORR``
+     - The captured error is uncorrectable.
+   * - 3:2
+     - ``ARRAY``
+     - 0 tag, 1 data, 2 reverse pointer.
+   * - 5:4
+     - ``SLICE``
+     - The slice of the error.
+   * - 6
+     - ``LINE_VALID``
+     - ``ECC_ADDR_L`` and ``ECC_ADDR_H`` hold the line address.
+   * - 7
+     - ``OVERFLOW``
+     - A further error occurred after the capture.
+   * - 15:8
+     - ``SYNDROME``
+     - The syndrome of the failing code word. Tag syndromes use bits
+       [14:8], reverse-pointer syndromes bits [13:8].
+
+Each slice reports at most one error per cycle. An uncorrectable error is
+reported before a correctable one, and a data error before a tag error.
+``ECC_CORR`` and ``ECC_UNCORR`` step once per reported error, so up to four
+per cycle, and errors found together in one slice and cycle count once. When
+one line op finds several failing data words, the syndrome is that of the
+lowest-numbered word, beat 0 first.
+
+The capture holds the first reported error after reset or after a clear.
+Every later error sets ``OVERFLOW`` and leaves the capture unchanged. When
+several slices report in one cycle, the lowest-numbered slice is captured
+and the others set ``OVERFLOW``. An error reported in the cycle of a clear
+is applied after the clear.
+
+.. list-table:: ``ECC_LOC``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - ``ARRAY``
+     - Layout
+   * - tag
+     - Bits [9:0] row, bits [14:10] bank. In the decoupled build the bank
+       is ``12 * skew + way``.
+   * - data
+     - Bits [13:0] data entry, bit 14 beat (0 for bytes 0 to 31 of the
+       line).
+   * - reverse pointer
+     - Bits [13:0] data entry.
+
+The line address is known for every data error, and for a tag error that
+was corrected. It is not known for an uncorrectable tag error.
+
+``PART_WEIGHT`` values of 0 act as 1. ``PART_CAP`` counts lines over the
+whole cache, and each slice enforces ``PART_CAP / 4``. The reset value does
+not limit a partition, since a slice holds at most 16,384 lines.
+
+Counters
+~~~~~~~~
+
+Every cacheable line request is counted once, in the partition of the
+request, when the lookup that decides it commits. It is a hit when the line
+is resident and a miss otherwise. Reads and writes, allocating or not, are
+counted. A request that waited in the retry FIFO is counted at its final
+lookup, so a request that waited for another request's fill counts as a
+hit. A read
+refused by the poisoned-line table counts as a miss. Pass-through,
+relocation and maintenance lookups are not counted.
+
+``PART_OCC[p]`` is the number of valid tag entries owned by partition ``p``
+over the four slices. The counters follow each tag write within a few
+cycles, and once the block is idle they equal the lines they count.
+
+Registers not acted on in this build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This build has no relocation, rekey transition or maintenance engine, and
+only the skewed build exists. The registers below can be read and written as
+listed, with these effects.
+
+* ``CTRL.REKEY_EN`` is stored. A second key is refused whatever its value.
+* ``RELOC_PERIOD`` is stored and has no effect.
+* ``RELOC_PTR``, ``EPOCH_COUNT``, ``STATUS.TRANSITION`` and
+  ``STATUS.MNT_BUSY`` read 0.
+* ``IRQ_STATUS.MNT_DONE`` and ``IRQ_STATUS.EPOCH_DONE`` are never set.
+* Every maintenance start is refused and sets ``MNT_STATUS.REJECTED``.
+* ``BUILD.DECOUPLED`` reads 0, and ``ECC_INFO.ARRAY`` never reads 2.
+
+Errors
+------
+
+Errors come from downstream responses and from the SECDED codes of the
+arrays. Errors that the block finds itself are answered with SLVERR.
+Downstream SLVERR and DECERR are passed on as received. A line whose two
+fill beats carry different codes takes the worse one.
+
+Downstream responses
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Transaction with an error response
+     - Outcome
+   * - Fill of an allocating read miss
+     - The requester's line returns the received code. The line is
+       invalidated, and requests that were waiting for it fetch it again.
+       Nothing is logged.
+   * - Fill of a non-allocating read miss
+     - The requester's line returns the received code.
+   * - Fill of a partial write miss
+     - The write was already acknowledged with OKAY. Its merged bytes are
+       written to memory as a masked write (ID 0x41), and the line is then
+       invalidated. Memory ends up holding the acknowledged bytes.
+   * - Write-out after a failed fill (ID 0x41)
+     - The acknowledged bytes are lost. The line enters the poisoned-line
+       table and ``IRQ_STATUS.FILL_LOSS`` is set.
+   * - Refetch of a clean line (ID 0x40)
+     - The line is invalidated. A read that waited for the refetch returns
+       the received code. A write that waited for it is not applied and
+       returns the received code. ``IRQ_STATUS.ECC_UNCORR`` is set.
+   * - Writeback of a dirty victim, of a line evicted by relocation, or of a
+       clean-invalidate
+     - The data is lost. The line enters the poisoned-line table and
+       ``IRQ_STATUS.WB_ERR`` is set.
+   * - Writeback of a maintenance clean
+     - The line is still resident, because a line with a writeback in flight
+       is never chosen as a victim. It is marked dirty again.
+       ``MNT_STATUS.WB_ERROR`` and ``IRQ_STATUS.WB_ERR`` are set.
+   * - Non-allocating write miss
+     - The B of the upstream write carries the received code.
+   * - Pass-through read or write
+     - The upstream response carries the received code.
+
+The address of a line lost through a writeback error is held in the
+poisoned-line table but is not logged in a register.
+
+Array errors
+~~~~~~~~~~~~
+
+Tag entries, data words and reverse pointers carry SECDED codes. A single
+flipped bit in a code word is corrected. Two flipped bits in one code word
+are detected and make the word uncorrectable. Every error found is reported
+to ``ECC_CORR`` or ``ECC_UNCORR`` and to the capture in ``ECC_INFO`` as given
+for those registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Error
+     - Outcome
+   * - Tag, correctable
+     - The corrected entry is used and written back. ``ECC_CORR`` status is
+       set.
+   * - Tag, uncorrectable
+     - The entry is invalidated. A clean line loses nothing. If the line
+       was dirty, its data is lost and the address is not known. A later
+       request for the line fetches memory's value. ``ECC_UNCORR`` status
+       is set.
+   * - Data, correctable
+     - The corrected data is used and the corrected line is written back to
+       the array. ``ECC_CORR`` status is set.
+   * - Data, uncorrectable, clean line
+     - The data pipeline holds while the line is refetched from memory into
+       place (ID 0x40). The operation then continues with memory's data, and
+       later operations on the line keep their order. The error is counted
+       as uncorrectable and sets ``ECC_CORR`` status, since nothing is lost.
+   * - Data, uncorrectable, dirty line, read
+     - The line's beats return SLVERR. The failing words are rewritten with
+       a poison check pattern, so the line stays poisoned.
+       ``ECC_UNCORR`` status is set.
+   * - Data, uncorrectable, dirty line, partial write
+     - Words that the write covers completely are written and become good.
+       Bytes written into a word that stays poisoned are not applied, and
+       the write returns SLVERR. A write that touches only good words
+       returns OKAY.
+   * - Data, full-line write to a poisoned line
+     - Every word is written, the poison is gone and the write returns OKAY.
+   * - Data, uncorrectable or poisoned, dirty victim
+     - The victim is not written back. Its line enters the poisoned-line
+       table. ``ECC_UNCORR`` status is set.
+   * - Data, dirty line in motion
+     - Poisoned words stay poisoned at the destination. Writes merged during
+       the move clear the words they cover completely.
+   * - Data, uncorrectable, clean line in motion
+     - The line is refetched as for any clean line.
+   * - Reverse pointer, correctable
+     - The corrected pointer is used and written back.
+   * - Reverse pointer, uncorrectable
+     - The data entry is not used for this fill and another is drawn. The
+       pointer is rewritten when its owner is next replaced through its tag.
+       ``ECC_UNCORR`` status is set.
+
+A poisoned word is recognized by its check pattern. It returns SLVERR each
+time it is read, but only the first detection is counted and logged. Clean
+victims are dropped without a data read, so an error in a clean victim is
+never seen.
+
+A tag error can be found in any entry that a lookup, a relocation row read
+or a maintenance step reads, not only in the entry that matches. When an
+uncorrectable tag entry is invalidated, the occupancy counter named by its
+stored partition field is decremented if its stored valid bit is set. The
+counters can therefore be off by one after each uncorrectable tag error, and
+tests that inject one do not compare the counters.
+
+Reverse pointers exist only in the decoupled build.
+
+Poisoned-line table
+~~~~~~~~~~~~~~~~~~~
+
+Each slice keeps a table of 8 line addresses whose dirty data has been lost.
+Every lookup checks it.
+
+* A read of a listed line returns SLVERR on its beats, without a memory
+  access. It counts as a miss.
+* A partial write of a listed line is not applied and returns SLVERR.
+* A full-line write of a listed line removes it from the table and is then
+  handled normally.
+* A maintenance invalidate or clean-invalidate that covers a listed line
+  removes it.
+* Reset empties the table.
+
+A line already listed is not added again. When a line must be added to a
+full table, it is not recorded and
+``IRQ_STATUS.POISON_OVF`` is set. Reads of that line then return memory's
+value with OKAY. Pass-through reads never check the table.
+
+Logging and the interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Array errors are counted and captured in the cycle they are detected.
+Downstream errors set their status bits when the B or the last R beat
+arrives. ``irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` as given for the
+interrupt port, and ``IRQ_STATUS`` bits stay set until software clears them.
+
+Reset and initialization
+------------------------
+
+The block has one clock domain and one reset. A reset of the block is a
+reset of that whole domain, so the upstream masters, the memory controller
+and the entropy source are reset with it.
+
+While ``rst_n`` is low, and for the two cycles of its synchronizer after it
+rises, the block accepts no transfer on any port.
+
+* Every READY output is low: ``s_axi_awready``, ``s_axi_wready``,
+  ``s_axi_arready``, ``m_axi_bready``, ``m_axi_rready``, ``key_ready`` and
+  ``apb_pready``.
+* Every VALID output is low: ``s_axi_bvalid``, ``s_axi_rvalid``,
+  ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_arvalid``.
+* ``irq`` and ``apb_pslverr`` are low.
+
+A reset under traffic loses every transfer in flight. Upstream transactions
+that were accepted get no response. Downstream transactions that were issued
+are abandoned, and the downstream side must not present their responses
+after reset. The cache contents are lost, including dirty lines not yet
+written back, and so are the keys, the poisoned-line tables and every
+register. Memory keeps every write whose B had arrived. The contents of a
+line with a downstream write in flight at reset are not specified. The data
+array is not cleared, and its old contents are never returned, because a
+line is read only after it has been installed.
+
+After reset the block initializes.
+
+1. The APB port and ``key_ready`` come up when the synchronizer releases.
+2. Every slice clears its tag arrays, one row of every bank per cycle, which
+   takes ``ROWS`` cycles plus a few cycles of pipeline.
+3. The first key is taken from the key port into slot A of every slice, and
+   ``STATUS.EPOCH`` is 0. The key may come at any time after reset.
+4. Initialization ends when both steps are done. ``STATUS.INIT_DONE`` is set
+   and the AXI READY outputs may rise.
+
+``INIT_DONE`` rises no later than ``ROWS + 16`` cycles after reset release
+and no later than 16 cycles after the key handshake, whichever is later. The
+AXI ports stay closed for as long as the entropy source holds back the first
+key, so the cache is never indexed with a reset key.
+
+Completion bound
+----------------
+
+Every accepted request completes within a bound, given that the downstream
+side makes progress. Every wait in the block is for a resource that is
+freed by an operation already in flight, or is ordered by age, so no request
+can be overtaken without limit. The bound below adds up worst cases that do
+not occur together in practice.
+
+Assumptions
+~~~~~~~~~~~
+
+* A1. On each master, AWREADY, WREADY and ARREADY are never low for more
+  than ``Q = 16`` cycles in a row while the matching VALID is high. The last
+  R beat of a read arrives within ``L = 1,000`` cycles of its AR handshake,
+  and the B of a write within ``L`` cycles of its last W handshake.
+* A2. Cycles in which a port holds RVALID (or BVALID) high while its master
+  holds RREADY (or BREADY) low are not counted for that port's reads (or
+  writes). A write is timed from its AW handshake, and the cycles before its
+  WLAST handshake in which WVALID is low are not counted.
+* A3. All partition weights are equal, and no transition or maintenance
+  operation runs.
+* A4. At most one uncorrectable data error is being refetched per slice at a
+  time.
+
+Derivation
+~~~~~~~~~~
+
+The terms use the parameters, the slice input FIFO of 16 entries, the
+data-op queue of 32 entries, 16 writeback data lines per slice, a pipeline
+allowance ``Pp = 16`` cycles and the port queues given above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 28 12
+
+   * - Term
+     - Meaning
+     - Formula
+     - Full size
+   * - ``T_R``
+     - One slice read downstream. An AR waits behind at most the other
+       MSHRs, the refetch and 32 pass-through reads on its master.
+     - ``(MSHRS + 33)(Q + 1) + L``
+     - 2,649
+   * - ``T_W``
+     - One slice write downstream. It waits behind at most the other
+       trackers, the write-out and 16 pass-through AWs, and behind 32
+       writeback beats and 256 stored pass-through beats.
+     - ``(WBTS + 17 + 288)(Q + 1) + L``
+     - 7,273
+   * - ``T_L``
+     - Longest hold of a lock by an MSHR or tracker, including the
+       data-op queue and one refetch hold.
+     - ``max(T_R, T_W) + 64 + T_R``
+     - 9,986
+   * - ``T_O``
+     - Time for the oldest retry entry to leave. It meets at most one new
+       lock per op on its line still in the tag pipeline.
+     - ``10 (T_L + Pp)``
+     - 100,020
+   * - ``T_X``
+     - Crossbar and admission. At most 16 ops of the slice input FIFO and
+       3 grants to other ports come first, and each waits at most ``T_O``
+       for a retry slot, an MSHR, a tracker and data-op credits.
+     - ``19 T_O``
+     - 1,900,380
+   * - ``T_S``
+     - Service in the slice. The op meets at most one new lock for each
+       older op on its line in the retry FIFO, the input FIFO or the tag
+       pipeline.
+     - ``(RETRY_DEPTH + 26)(T_L + Pp)``
+     - 580,116
+   * - ``T_E``
+     - Egress. The reorder buffer holds at most 128 lines of at most 64
+       narrow beats, and the request has at most 256 beats.
+     - ``128 * 64 + 256``
+     - 8,448
+   * - ``G``
+     - Generations of reorder buffer or write buffer space. At most 31
+       older reads (15 older writes) of at most 64 lines wait ahead in
+       acceptance order, two per buffer.
+     - ``17``
+     - 17
+   * - ``T_req``
+     - Bound for one request.
+     - ``G (T_X + T_S + T_E)``
+     - 42,312,048
+
+An accepted read or write therefore completes within 42,312,048 counted
+cycles at full size, about 132 ms at 320 MHz. Smaller parameters give a
+smaller figure from the same formulas.
+
+Watchdog
+~~~~~~~~
+
+Because the bound is far above any latency that a test produces, the
+testbench applies two checks.
+
+* A progress watchdog fails the test when at least one accepted request is
+  outstanding and no handshake takes place on any upstream R or B channel or
+  any downstream channel for 4,096 counted cycles. While a request is
+  outstanding, the block can stay silent for at most ``L`` and about 1,100
+  cycles of internal work (retry replays, the data-op queue, the pipelines
+  and one READY stall), which is under 2,100 cycles at full size.
+* A per-request check fails any request older than ``T_req`` counted
+  cycles when the test ends.
+
+Both assume a memory model within A1. The testbench memory model (100-cycle
+latency, random backpressure, out-of-order IDs) must keep every response
+within ``L``.
+
+Performance targets
+-------------------
+
+The testbench measures these targets against its memory model with a
+100-cycle read latency (AR handshake to first R beat). Measured figures are
+reported beside the make target that produced them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Target
+     - Figure
+     - Conditions
+   * - Read-hit bandwidth, both builds
+     - At least 90% of 128 bytes per cycle, so at least 115.2 bytes of R
+       data per cycle summed over the four ports
+     - All four ports issue single-line cacheable reads (ARLEN 1, ARSIZE 5,
+       line-aligned) with 16 outstanding each and RREADY high. Addresses
+       are uniform random over resident lines. The working set is half the
+       cache (32,768 lines at full size) and is installed before the
+       window. Rekeying is off.
+   * - Streaming misses
+     - Each downstream R channel transfers a beat in at least 85% of cycles
+     - Rekeying is off. Each port reads its own sequential stream of
+       non-resident lines in INCR bursts of four lines (ARLEN 7, ARSIZE 5,
+       256-byte aligned, read-allocate) with 32 outstanding. The cache is
+       filled with dirty lines beforehand, so every miss writes back a
+       dirty victim, and the window is short enough that victims stay
+       dirty. The memory model answers reads after 100 cycles and writes
+       after 100 cycles with no backpressure. A second run with a write
+       latency of 140 cycles must also meet the figure. The figure with
+       rekeying on is reported but is not a target.
+   * - Relocation cost, both builds
+     - Read-hit bandwidth falls by at most 3 percentage points of the peak
+     - The read-hit test is run with ``REKEY_EN`` set, ``RELOC_PERIOD`` 64
+       and a new key offered as soon as the previous transition ends, and
+       compared with the same test with rekeying off. The half-cache
+       working set lets relocation find invalid destinations, so moves do
+       not evict the measured lines. Not measurable in this build.
+   * - Unloaded read-hit latency
+     - At most 24 cycles from the AR handshake to the first R beat
+     - One single-line cacheable read of a resident line into an idle block,
+       with RREADY high.
+
+Test-visible storage
+--------------------
+
+The testbench reads and writes the arrays directly through the simulation
+models of the RAM wrappers. The residency walk reads every tag entry, and
+error injection flips stored bits. The hierarchy names are fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Storage
+     - Instance
+   * - Tag bank ``b`` of slice ``s``, skewed (``b`` 0 to 15)
+     - ``bslc_top.g_slice[s].u_slice.u_sctl.g_bank[b].u_tag_ram.mem[row]``
+   * - Tag bank ``b`` of slice ``s``, decoupled (``b = 12 * skew + way``, 0
+       to 23)
+     - ``bslc_top.g_slice[s].u_slice.u_sctl.g_bank[b].u_tag_ram.mem[row]``
+   * - Reverse pointers of slice ``s``, decoupled
+     - ``bslc_top.g_slice[s].u_slice.u_sctl.u_rptr_ram.mem[d]``
+   * - Data beat 0 (bytes 0 to 31 of the line) of slice ``s``
+     - ``bslc_top.g_slice[s].u_slice.u_sdat.u_data_ram0.mem[d]``
+   * - Data beat 1 (bytes 32 to 63 of the line) of slice ``s``
+     - ``bslc_top.g_slice[s].u_slice.u_sdat.u_data_ram1.mem[d]``
+
+Each ``mem`` is a Verilog array of words, indexed by row or by data entry
+``d``. The RAM models have a read latency of two cycles, and a read and a
+write of one address in the same cycle return the old word. The testbench
+therefore changes a word only while no operation on that line is in flight.
+
+Word layouts
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Word
+     - Width
+     - Bits, most significant first
+   * - Skewed tag entry
+     - 46
+     - ``check[6:0]`` [45:39], ``valid`` [38], ``dirty`` [37], ``epoch``
+       [36], ``part[3:0]`` [35:32], ``tag[31:0]`` [31:0]
+   * - Decoupled tag entry
+     - 60
+     - ``check[6:0]`` [59:53], ``fptr[13:0]`` [52:39], then bits [38:0] as
+       in the skewed entry
+   * - Reverse pointer
+     - 22
+     - ``check[5:0]`` [21:16], ``valid`` [15], ``skew`` [14], ``row[9:0]``
+       [13:4], ``way[3:0]`` [3:0]
+   * - Data beat
+     - 288
+     - ``check_i[7:0]`` of word ``i`` at [256+8i+7 : 256+8i], word ``i`` (bytes
+       ``8i`` to ``8i+7`` of the beat) at [64i+63 : 64i], for i = 0 to 3.
+       Byte ``j`` of the beat is at [8j+7 : 8j].
+
+The epoch bit names the key slot that produced the row (0 for A, 1 for B).
+The code words are a tag entry with its check bits, a reverse pointer with
+its check bits, and each 64-bit data word with its 8 check bits. The check
+bits are an extended Hamming code over the entry bits below them. Flipping
+one bit of a code word makes a correctable error and flipping two bits of
+one code word makes an uncorrectable one. The testbench needs no more of the
+code than that, since it injects errors by flipping bits of words that the
+block wrote. A poisoned data word is stored as data zero with check bits 1
+and 0 inverted from the code of zero.
+
