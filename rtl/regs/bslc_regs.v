@@ -18,8 +18,9 @@ module bslc_regs (
     st_reloc_ptr,
     st_epoch_count,
     st_epoch_done,
-    mnt_busy,
     mnt_done,
+    mnt_slice_done,
+    mnt_wb_error,
     ev_hit_valid,
     ev_hit_part,
     ev_miss_valid,
@@ -53,6 +54,7 @@ module bslc_regs (
   parameter MSHRS = 64;
   parameter WBTS = 64;
   parameter RETRY_DEPTH = 32;
+  parameter MNT_ENGINE = 0;  // 0 refuses every maintenance start
 
   // Shared include files hold more constants than one module uses.
   /* verilator lint_off UNUSEDPARAM */
@@ -68,9 +70,15 @@ module bslc_regs (
   localparam CNT_W = 32;
   localparam PTR_W = 11;
   localparam LOC_W = 16;
+  localparam ECC_LOC_W = 15;
+  localparam ENTRY_W = 14;
+  localparam BANK_W = 5;
+  localparam REG_ROW_W = 10;
   localparam SYN_W = 8;
   localparam PERIOD_W = 16;
   localparam ROWS_LOG2_INT = $clog2(ROWS);
+  localparam TAG_SYN_W = 7;
+  localparam RPTR_SYN_W = 6;
   localparam [3:0] ROWS_LOG2 = ROWS_LOG2_INT[3:0];
   localparam [7:0] MSHRS_FIELD = MSHRS;
   localparam [7:0] WBTS_FIELD = WBTS;
@@ -91,6 +99,15 @@ module bslc_regs (
   // MNT_STATUS FIELDS
   localparam MNT_BUSY_BIT = 0;
   localparam MNT_DONE_BIT = 1;
+  localparam MNT_REJECTED_BIT = 2;
+  localparam MNT_WB_ERROR_BIT = 3;
+  localparam MNT_SLICE_DONE_LSB = 4;
+
+  // ECC_INFO ARRAY CODES
+  localparam [1:0] ARRAY_TAG = 2'd0;
+  localparam [1:0] ARRAY_DATA = 2'd1;
+  localparam [1:0] ARRAY_RPTR = 2'd2;
+  localparam DATA_BEAT_BIT = 14;
 
   // ADDRESS WINDOWS OF THE PARTITION ARRAYS
   localparam [5:0] WEIGHT_WINDOW = BSLC_REG_PART_WEIGHT[11:6];
@@ -122,8 +139,11 @@ module bslc_regs (
   input [PTR_W-1:0] st_reloc_ptr;
   input [CNT_W-1:0] st_epoch_count;
   input st_epoch_done;
-  input mnt_busy;
+
+  // maintenance engine
   input mnt_done;
+  input [NS-1:0] mnt_slice_done;
+  input mnt_wb_error;
 
   // slice events, slice s in field s
   input [NS-1:0] ev_hit_valid;
@@ -166,7 +186,11 @@ module bslc_regs (
   reg  [                 1:0] regs_mnt_op_q;
   reg  [                 1:0] regs_mnt_scope_q;
   reg  [     BSLC_PART_W-1:0] regs_mnt_part_q;
+  reg                         regs_mnt_busy_q;
   reg                         regs_mnt_done_q;
+  reg                         regs_mnt_rejected_q;
+  reg                         regs_mnt_wb_error_q;
+  reg  [              NS-1:0] regs_mnt_slice_done_q;
   reg  [                31:6] regs_mnt_lo_l_q;
   reg  [                 7:0] regs_mnt_lo_h_q;
   reg  [                31:6] regs_mnt_hi_l_q;
@@ -180,7 +204,7 @@ module bslc_regs (
   reg                         regs_ecc_line_valid_q;
   reg                         regs_ecc_overflow_q;
   reg  [           SYN_W-1:0] regs_ecc_syndrome_q;
-  reg  [           LOC_W-1:0] regs_ecc_loc_q;
+  reg  [       ECC_LOC_W-1:0] regs_ecc_loc_q;
   reg  [       BSLC_LA_W-1:0] regs_ecc_line_q;
   reg  [        WEIGHT_W-1:0] regs_weight_q            [0:NP-1];
   reg  [           CAP_W-1:0] regs_cap_q               [0:NP-1];
@@ -200,17 +224,23 @@ module bslc_regs (
   reg  [        NS*SYN_W-1:0] regs_ev_ecc_syndrome_q;
   reg  [      BSLC_IRQ_W-1:0] regs_irq_set_q;
 
+  // MAINTENANCE COMPLETION
+  // Engine reports count only while an accepted operation runs.
+  wire                        regs_mnt_finish;
+
+  assign regs_mnt_finish = mnt_done && regs_mnt_busy_q;
+
   // IRQ SOURCES
   // Comparisons and sums over the slices are continuous assignments, so they
   // also settle at time 0 in simulation when an input is tied off.
-  wire [      BSLC_IRQ_W-1:0] regs_irq_set;
+  wire [BSLC_IRQ_W-1:0] regs_irq_set;
 
   assign regs_irq_set[BSLC_IRQ_ECC_UNCORR_BIT] = |(ev_ecc_valid & ev_ecc_uncorr);
   assign regs_irq_set[BSLC_IRQ_ECC_CORR_BIT]   = |(ev_ecc_valid & ~ev_ecc_uncorr);
   assign regs_irq_set[BSLC_IRQ_WB_ERR_BIT]     = |ev_wb_err;
   assign regs_irq_set[BSLC_IRQ_POISON_OVF_BIT] = |ev_poison_ovf;
   assign regs_irq_set[BSLC_IRQ_FILL_LOSS_BIT]  = |ev_fill_loss;
-  assign regs_irq_set[BSLC_IRQ_MNT_DONE_BIT]   = mnt_done;
+  assign regs_irq_set[BSLC_IRQ_MNT_DONE_BIT]   = regs_mnt_finish;
   assign regs_irq_set[BSLC_IRQ_EPOCH_DONE_BIT] = st_epoch_done;
 
   always @(posedge clk or negedge rst_n) begin
@@ -278,14 +308,18 @@ module bslc_regs (
           regs_rdata[BSLC_STATUS_INIT_DONE_BIT]  = blk_init_done;
           regs_rdata[BSLC_STATUS_EPOCH_BIT]      = kc_epoch;
           regs_rdata[BSLC_STATUS_TRANSITION_BIT] = st_transition;
-          regs_rdata[BSLC_STATUS_MNT_BUSY_BIT]   = mnt_busy;
+          regs_rdata[BSLC_STATUS_MNT_BUSY_BIT]   = regs_mnt_busy_q;
           regs_rdata[BSLC_STATUS_KEY_READY_BIT]  = key_ready;
         end
         BSLC_REG_RELOC_PERIOD: begin
           regs_writable = 1'b1;
           regs_rdata[PERIOD_W-1:0] = regs_reloc_period_q;
         end
-        BSLC_REG_RELOC_PTR:   regs_rdata[PTR_W-1:0] = st_reloc_ptr;
+        BSLC_REG_RELOC_PTR: begin
+          if (st_transition) begin
+            regs_rdata[PTR_W-1:0] = st_reloc_ptr;
+          end
+        end
         BSLC_REG_EPOCH_COUNT: regs_rdata = st_epoch_count;
         BSLC_REG_IRQ_STATUS: begin
           regs_writable = 1'b1;
@@ -302,8 +336,11 @@ module bslc_regs (
           regs_rdata[BSLC_MNT_PART_LSB+:BSLC_PART_W] = regs_mnt_part_q;
         end
         BSLC_REG_MNT_STATUS: begin
-          regs_rdata[MNT_BUSY_BIT] = mnt_busy;
+          regs_rdata[MNT_BUSY_BIT] = regs_mnt_busy_q;
           regs_rdata[MNT_DONE_BIT] = regs_mnt_done_q;
+          regs_rdata[MNT_REJECTED_BIT] = regs_mnt_rejected_q;
+          regs_rdata[MNT_WB_ERROR_BIT] = regs_mnt_wb_error_q;
+          regs_rdata[MNT_SLICE_DONE_LSB+:NS] = regs_mnt_slice_done_q;
         end
         BSLC_REG_MNT_LO_L: begin
           regs_writable = 1'b1;
@@ -333,7 +370,7 @@ module bslc_regs (
           regs_rdata[ECC_OVERFLOW_BIT] = regs_ecc_overflow_q;
           regs_rdata[ECC_SYNDROME_LSB+:SYN_W] = regs_ecc_syndrome_q;
         end
-        BSLC_REG_ECC_LOC:     regs_rdata[LOC_W-1:0] = regs_ecc_loc_q;
+        BSLC_REG_ECC_LOC:     regs_rdata[ECC_LOC_W-1:0] = regs_ecc_loc_q;
         BSLC_REG_ECC_ADDR_L:  regs_rdata = {regs_ecc_line_q[25:0], 6'b000000};
         BSLC_REG_ECC_ADDR_H:  regs_rdata[7:0] = regs_ecc_line_q[BSLC_LA_W-1:26];
         default:              regs_mapped = 1'b0;
@@ -386,10 +423,19 @@ module bslc_regs (
   wire regs_wr_ecc_info = regs_wr && (apb_paddr == BSLC_REG_ECC_INFO);
   wire regs_wr_weight = regs_wr && regs_in_weight;
   wire regs_wr_cap = regs_wr && regs_in_cap;
-  wire regs_mnt_start = regs_wr_mnt_ctrl && regs_set_bits[BSLC_MNT_START_BIT] && !mnt_busy;
 
   // A write merges into the current read value of the addressed register.
   wire [BSLC_APB_DATA_W-1:0] regs_wvalue = (regs_rdata & ~regs_bytes) | regs_set_bits;
+
+  // MAINTENANCE START
+  // A refused start leaves MNT_CTRL as it was and only sets REJECTED.
+  wire [1:0] regs_start_op = regs_wvalue[BSLC_MNT_OP_LSB+:2];
+  wire [1:0] regs_start_scope = regs_wvalue[BSLC_MNT_SCOPE_LSB+:2];
+  wire regs_start_req = regs_wr_mnt_ctrl && regs_set_bits[BSLC_MNT_START_BIT];
+  wire regs_start_legal = (MNT_ENGINE != 0) && !regs_mnt_busy_q && (regs_start_op != 2'd0) &&
+      (regs_start_scope != 2'd3);
+  wire regs_mnt_start = regs_start_req && regs_start_legal;
+  wire regs_mnt_refuse = regs_start_req && !regs_start_legal;
 
   // CONTROL AND CONFIGURATION
   always @(posedge clk or negedge rst_n) begin : b_config
@@ -402,7 +448,6 @@ module bslc_regs (
       regs_mnt_op_q       <= 2'd0;
       regs_mnt_scope_q    <= 2'd0;
       regs_mnt_part_q     <= {BSLC_PART_W{1'b0}};
-      regs_mnt_done_q     <= 1'b0;
       regs_mnt_lo_l_q     <= 26'd0;
       regs_mnt_lo_h_q     <= 8'd0;
       regs_mnt_hi_l_q     <= 26'd0;
@@ -422,15 +467,10 @@ module bslc_regs (
       if (regs_wr_irq_enable) begin
         regs_irq_enable_q <= regs_wvalue[BSLC_IRQ_W-1:0];
       end
-      if (regs_wr_mnt_ctrl) begin
-        regs_mnt_op_q    <= regs_wvalue[BSLC_MNT_OP_LSB+:2];
-        regs_mnt_scope_q <= regs_wvalue[BSLC_MNT_SCOPE_LSB+:2];
+      if (regs_wr_mnt_ctrl && !regs_mnt_refuse) begin
+        regs_mnt_op_q    <= regs_start_op;
+        regs_mnt_scope_q <= regs_start_scope;
         regs_mnt_part_q  <= regs_wvalue[BSLC_MNT_PART_LSB+:BSLC_PART_W];
-      end
-      if (mnt_done) begin
-        regs_mnt_done_q <= 1'b1;
-      end else if (regs_mnt_start) begin
-        regs_mnt_done_q <= 1'b0;
       end
       if (regs_wr_mnt_lo_l) begin
         regs_mnt_lo_l_q <= regs_wvalue[31:6];
@@ -451,6 +491,37 @@ module bslc_regs (
         if (regs_wr_cap && regs_arr_part == i[3:0]) begin
           regs_cap_q[i] <= regs_wvalue[CAP_W-1:0];
         end
+      end
+    end
+  end
+
+  // MAINTENANCE STATUS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_mnt_busy_q       <= 1'b0;
+      regs_mnt_done_q       <= 1'b0;
+      regs_mnt_rejected_q   <= 1'b0;
+      regs_mnt_wb_error_q   <= 1'b0;
+      regs_mnt_slice_done_q <= {NS{1'b0}};
+    end else if (regs_mnt_start) begin
+      regs_mnt_busy_q       <= 1'b1;
+      regs_mnt_done_q       <= 1'b0;
+      regs_mnt_rejected_q   <= 1'b0;
+      regs_mnt_wb_error_q   <= 1'b0;
+      regs_mnt_slice_done_q <= {NS{1'b0}};
+    end else begin
+      if (regs_mnt_finish) begin
+        regs_mnt_busy_q <= 1'b0;
+        regs_mnt_done_q <= 1'b1;
+      end
+      if (regs_mnt_refuse) begin
+        regs_mnt_rejected_q <= 1'b1;
+      end
+      if (mnt_wb_error && regs_mnt_busy_q) begin
+        regs_mnt_wb_error_q <= 1'b1;
+      end
+      if (regs_mnt_busy_q) begin
+        regs_mnt_slice_done_q <= regs_mnt_slice_done_q | mnt_slice_done;
       end
     end
   end
@@ -575,6 +646,38 @@ module bslc_regs (
     end
   end
 
+  // CAPTURED LOCATION AND SYNDROME
+  // A slice packs a tag location as bank above a ROW_W-bit row. The register
+  // always shows the row in [9:0] and the bank in [14:10].
+  wire [          1:0] regs_sel_array = regs_ev_ecc_array_q[regs_ecc_first*2+:2];
+  wire [    LOC_W-1:0] regs_sel_loc = regs_ev_ecc_loc_q[regs_ecc_first*LOC_W+:LOC_W];
+  wire [    SYN_W-1:0] regs_sel_syndrome = regs_ev_ecc_syndrome_q[regs_ecc_first*SYN_W+:SYN_W];
+  reg  [REG_ROW_W-1:0] regs_tag_row;
+  reg  [ECC_LOC_W-1:0] regs_cap_loc;
+  reg  [    SYN_W-1:0] regs_cap_syndrome;
+
+  always @(*) begin
+    regs_tag_row = {REG_ROW_W{1'b0}};
+    regs_tag_row[ROWS_LOG2_INT-1:0] = regs_sel_loc[ROWS_LOG2_INT-1:0];
+    regs_cap_loc = {ECC_LOC_W{1'b0}};
+    regs_cap_syndrome = {SYN_W{1'b0}};
+    case (regs_sel_array)
+      ARRAY_TAG: begin
+        regs_cap_loc = {regs_sel_loc[ROWS_LOG2_INT+:BANK_W], regs_tag_row};
+        regs_cap_syndrome[TAG_SYN_W-1:0] = regs_sel_syndrome[TAG_SYN_W-1:0];
+      end
+      ARRAY_DATA: begin
+        regs_cap_loc = {regs_sel_loc[DATA_BEAT_BIT], regs_sel_loc[ENTRY_W-1:0]};
+        regs_cap_syndrome = regs_sel_syndrome;
+      end
+      ARRAY_RPTR: begin
+        regs_cap_loc[ENTRY_W-1:0] = regs_sel_loc[ENTRY_W-1:0];
+        regs_cap_syndrome[RPTR_SYN_W-1:0] = regs_sel_syndrome[RPTR_SYN_W-1:0];
+      end
+      default: ;
+    endcase
+  end
+
   wire regs_ecc_found = |regs_ev_ecc_valid_q;
   wire [CNT_W-1:0] regs_corr_base = regs_wr_ecc_info ? {CNT_W{1'b0}} : regs_ecc_corr_q;
   wire [CNT_W-1:0] regs_uncorr_base = regs_wr_ecc_info ? {CNT_W{1'b0}} : regs_ecc_uncorr_q;
@@ -595,7 +698,7 @@ module bslc_regs (
       regs_ecc_line_valid_q  <= 1'b0;
       regs_ecc_overflow_q    <= 1'b0;
       regs_ecc_syndrome_q    <= {SYN_W{1'b0}};
-      regs_ecc_loc_q         <= {LOC_W{1'b0}};
+      regs_ecc_loc_q         <= {ECC_LOC_W{1'b0}};
       regs_ecc_line_q        <= {BSLC_LA_W{1'b0}};
     end else begin
       regs_ecc_corr_q   <= regs_corr_sum[CNT_W] ? {CNT_W{1'b1}} : regs_corr_sum[CNT_W-1:0];
@@ -603,11 +706,11 @@ module bslc_regs (
       if (regs_log_capture) begin
         regs_ecc_valid_q <= 1'b1;
         regs_ecc_uncorr_flag_q <= regs_ev_ecc_uncorr_q[regs_ecc_first];
-        regs_ecc_array_q <= regs_ev_ecc_array_q[regs_ecc_first*2+:2];
+        regs_ecc_array_q <= regs_sel_array;
         regs_ecc_slice_q <= regs_ecc_first;
         regs_ecc_line_valid_q <= regs_ev_ecc_line_valid_q[regs_ecc_first];
-        regs_ecc_syndrome_q <= regs_ev_ecc_syndrome_q[regs_ecc_first*SYN_W+:SYN_W];
-        regs_ecc_loc_q <= regs_ev_ecc_loc_q[regs_ecc_first*LOC_W+:LOC_W];
+        regs_ecc_syndrome_q <= regs_cap_syndrome;
+        regs_ecc_loc_q <= regs_cap_loc;
         regs_ecc_line_q        <= regs_ev_ecc_line_valid_q[regs_ecc_first] ?
             regs_ev_ecc_line_q[regs_ecc_first*BSLC_LA_W+:BSLC_LA_W] : {BSLC_LA_W{1'b0}};
       end else if (regs_wr_ecc_info) begin
@@ -617,7 +720,7 @@ module bslc_regs (
         regs_ecc_slice_q       <= {BSLC_SLICE_W{1'b0}};
         regs_ecc_line_valid_q  <= 1'b0;
         regs_ecc_syndrome_q    <= {SYN_W{1'b0}};
-        regs_ecc_loc_q         <= {LOC_W{1'b0}};
+        regs_ecc_loc_q         <= {ECC_LOC_W{1'b0}};
         regs_ecc_line_q        <= {BSLC_LA_W{1'b0}};
       end
       if (regs_log_overflow) begin
@@ -629,6 +732,10 @@ module bslc_regs (
   end
 
   // OUTPUTS
+  // A period of 0 is used as 1 while the register still reads 0.
+  wire [PERIOD_W-1:0] regs_period_used = (regs_reloc_period_q == {PERIOD_W{1'b0}}) ?
+      {{(PERIOD_W - 1) {1'b0}}, 1'b1} : regs_reloc_period_q;
+
   genvar g;
   generate
     for (g = 0; g < NP; g = g + 1) begin : g_part_cfg
@@ -641,7 +748,7 @@ module bslc_regs (
   assign apb_pready       = regs_ready_q;
   assign apb_pslverr      = regs_pslverr_q;
   assign cfg_rekey_en     = regs_rekey_en_q;
-  assign cfg_reloc_period = regs_reloc_period_q;
+  assign cfg_reloc_period = regs_period_used;
   assign mnt_valid        = regs_mnt_start_q;
   assign mnt_op           = regs_mnt_op_q;
   assign mnt_scope        = regs_mnt_scope_q;

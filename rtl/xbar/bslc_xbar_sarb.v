@@ -57,24 +57,19 @@ module bslc_xbar_sarb (
 
   // DEFICIT COUNTERS
   reg [WEIGHT_W-1:0] xbar_deficit_q[0:BSLC_PARTS-1];
+  reg [WEIGHT_W-1:0] xbar_weight[0:BSLC_PARTS-1];
   reg [BSLC_PARTS-1:0] xbar_deficit_nz;
-  reg [BSLC_PARTS-1:0] xbar_weight_nz_q;  // resets as the weights do, to 1
 
-  always @(*) begin : b_deficit_nz
+  // A programmed weight of 0 is used as 1, so every partition gets a share of
+  // each round and none can starve.
+  always @(*) begin : b_weight
     integer i;
     for (i = 0; i < BSLC_PARTS; i = i + 1) begin
-      xbar_deficit_nz[i] = (xbar_deficit_q[i] != {WEIGHT_W{1'b0}});
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin : b_weight_nz
-    integer i;
-    if (!rst_n) begin
-      xbar_weight_nz_q <= {BSLC_PARTS{1'b1}};
-    end else begin
-      for (i = 0; i < BSLC_PARTS; i = i + 1) begin
-        xbar_weight_nz_q[i] <= (cfg_part_weight[i*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
+      xbar_weight[i] = cfg_part_weight[i*WEIGHT_W+:WEIGHT_W];
+      if (xbar_weight[i] == {WEIGHT_W{1'b0}}) begin
+        xbar_weight[i] = {{(WEIGHT_W - 1) {1'b0}}, 1'b1};
       end
+      xbar_deficit_nz[i] = (xbar_deficit_q[i] != {WEIGHT_W{1'b0}});
     end
   end
 
@@ -82,7 +77,6 @@ module bslc_xbar_sarb (
   reg [BSLC_NUM_PORTS-1:0] xbar_is_write;
   reg [BSLC_NUM_PORTS-1:0] xbar_cand;
   reg [BSLC_NUM_PORTS-1:0] xbar_eligible;
-  reg [BSLC_NUM_PORTS-1:0] xbar_weighted;
   reg [BSLC_NUM_PORTS*BSLC_PART_W-1:0] xbar_cand_part;
 
   always @(*) begin : b_cand
@@ -92,17 +86,14 @@ module bslc_xbar_sarb (
       xbar_is_write[i] = (voq_req[i*BSLC_REQ_W+BSLC_REQ_OP_LSB+:BSLC_REQ_OP_W] == BSLC_OP_WRITE);
       xbar_cand[i] = voq_valid[i] && xbar_req_credit_ok && (!xbar_is_write[i] || xbar_wd_credit_ok);
       xbar_eligible[i] = xbar_cand[i] && xbar_deficit_nz[xbar_cand_part[i*BSLC_PART_W+:BSLC_PART_W]];
-      xbar_weighted[i] = xbar_cand[i] && xbar_weight_nz_q[xbar_cand_part[i*BSLC_PART_W+:BSLC_PART_W]];
     end
   end
 
   // A round ends when no candidate has deficit left. That cycle reloads every
-  // partition and still grants, preferring partitions of nonzero weight, so
-  // the arbiter never idles with work queued and weight 0 only takes slack.
+  // partition and still grants, so the arbiter never idles with work queued.
   wire xbar_any_eligible = |xbar_eligible;
   wire xbar_reload = |xbar_cand && !xbar_any_eligible;
-  wire [BSLC_NUM_PORTS-1:0] xbar_arb_req = xbar_any_eligible ? xbar_eligible :
-      (|xbar_weighted ? xbar_weighted : xbar_cand);
+  wire [BSLC_NUM_PORTS-1:0] xbar_arb_req = xbar_any_eligible ? xbar_eligible : xbar_cand;
   wire [BSLC_NUM_PORTS-1:0] xbar_grant;
 
   bslc_rr_arb #(
@@ -149,10 +140,10 @@ module bslc_xbar_sarb (
       end
     end else if (xbar_reload) begin
       for (i = 0; i < BSLC_PARTS; i = i + 1) begin
-        if (xbar_grant_part == i[BSLC_PART_W-1:0] && cfg_part_weight[i*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}}) begin
-          xbar_deficit_q[i] <= cfg_part_weight[i*WEIGHT_W+:WEIGHT_W] - 1'b1;
+        if (xbar_grant_part == i[BSLC_PART_W-1:0]) begin
+          xbar_deficit_q[i] <= xbar_weight[i] - 1'b1;
         end else begin
-          xbar_deficit_q[i] <= cfg_part_weight[i*WEIGHT_W+:WEIGHT_W];
+          xbar_deficit_q[i] <= xbar_weight[i];
         end
       end
     end else if (xbar_granted) begin

@@ -4,12 +4,16 @@ module tb_regs;
   localparam int NP = 16;
   localparam int OCC_W = 15;
 
-  // parameters under test, away from the defaults so the BUILD fields move
+  // u_dut runs away from the defaults with the maintenance engine present.
+  // u_build is the shipped configuration, which has no engine.
   localparam int P_BUILD = 1;
   localparam int P_ROWS = 128;
   localparam int P_MSHRS = 16;
   localparam int P_WBTS = 8;
   localparam int P_RETRY = 4;
+  localparam int P_ROW_W = 7;
+  localparam int BUILD_ROW_W = 10;
+  localparam logic [31:0] BUILD_DEFAULT_VALUE = 32'h204040A0;
 
   typedef enum {
     RO,
@@ -34,6 +38,7 @@ module tb_regs;
 
   // DUT SIGNALS
   logic apb_psel;
+  int target = 0;  // 0 selects u_dut, 1 selects u_build
   logic apb_penable;
   logic apb_pwrite;
   logic [11:0] apb_paddr;
@@ -49,8 +54,9 @@ module tb_regs;
   logic [10:0] st_reloc_ptr;
   logic [31:0] st_epoch_count;
   logic st_epoch_done;
-  logic mnt_busy;
   logic mnt_done;
+  logic [NS-1:0] mnt_slice_done;
+  logic mnt_wb_error;
   logic [NS-1:0] ev_hit_valid;
   logic [NS*4-1:0] ev_hit_part;
   logic [NS-1:0] ev_miss_valid;
@@ -77,17 +83,34 @@ module tb_regs;
   wire [33:0] mnt_lo;
   wire [33:0] mnt_hi;
   wire irq;
+  wire [31:0] build_prdata;
+  wire build_pready;
+  wire build_pslverr;
+  wire [15:0] build_reloc_period;
+  wire [NP*8-1:0] build_part_weight;
+  wire [NP*OCC_W-1:0] build_part_cap_slice;
+  wire build_rekey_en;
+  wire build_mnt_valid;
+  wire [1:0] build_mnt_op;
+  wire [1:0] build_mnt_scope;
+  wire [3:0] build_mnt_part;
+  wire [33:0] build_mnt_lo;
+  wire [33:0] build_mnt_hi;
+  wire build_irq;
+  wire dut_psel = apb_psel && target == 0;
+  wire build_psel = apb_psel && target == 1;
 
   bslc_regs #(
       .BUILD      (P_BUILD),
       .ROWS       (P_ROWS),
       .MSHRS      (P_MSHRS),
       .WBTS       (P_WBTS),
-      .RETRY_DEPTH(P_RETRY)
+      .RETRY_DEPTH(P_RETRY),
+      .MNT_ENGINE (1)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
-      .apb_psel          (apb_psel),
+      .apb_psel          (dut_psel),
       .apb_penable       (apb_penable),
       .apb_pwrite        (apb_pwrite),
       .apb_paddr         (apb_paddr),
@@ -103,8 +126,9 @@ module tb_regs;
       .st_reloc_ptr      (st_reloc_ptr),
       .st_epoch_count    (st_epoch_count),
       .st_epoch_done     (st_epoch_done),
-      .mnt_busy          (mnt_busy),
       .mnt_done          (mnt_done),
+      .mnt_slice_done    (mnt_slice_done),
+      .mnt_wb_error      (mnt_wb_error),
       .ev_hit_valid      (ev_hit_valid),
       .ev_hit_part       (ev_hit_part),
       .ev_miss_valid     (ev_miss_valid),
@@ -132,6 +156,90 @@ module tb_regs;
       .mnt_hi            (mnt_hi),
       .irq               (irq)
   );
+
+  bslc_regs u_build (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .apb_psel          (build_psel),
+      .apb_penable       (apb_penable),
+      .apb_pwrite        (apb_pwrite),
+      .apb_paddr         (apb_paddr),
+      .apb_pwdata        (apb_pwdata),
+      .apb_pstrb         (apb_pstrb),
+      .apb_prdata        (build_prdata),
+      .apb_pready        (build_pready),
+      .apb_pslverr       (build_pslverr),
+      .blk_init_done     (blk_init_done),
+      .kc_epoch          (kc_epoch),
+      .key_ready         (key_ready),
+      .st_transition     (st_transition),
+      .st_reloc_ptr      (st_reloc_ptr),
+      .st_epoch_count    (st_epoch_count),
+      .st_epoch_done     (st_epoch_done),
+      .mnt_done          (mnt_done),
+      .mnt_slice_done    (mnt_slice_done),
+      .mnt_wb_error      (mnt_wb_error),
+      .ev_hit_valid      (ev_hit_valid),
+      .ev_hit_part       (ev_hit_part),
+      .ev_miss_valid     (ev_miss_valid),
+      .ev_miss_part      (ev_miss_part),
+      .occ               (occ),
+      .ev_ecc_valid      (ev_ecc_valid),
+      .ev_ecc_uncorr     (ev_ecc_uncorr),
+      .ev_ecc_array      (ev_ecc_array),
+      .ev_ecc_loc        (ev_ecc_loc),
+      .ev_ecc_line_valid (ev_ecc_line_valid),
+      .ev_ecc_line       (ev_ecc_line),
+      .ev_ecc_syndrome   (ev_ecc_syndrome),
+      .ev_wb_err         (ev_wb_err),
+      .ev_poison_ovf     (ev_poison_ovf),
+      .ev_fill_loss      (ev_fill_loss),
+      .cfg_rekey_en      (build_rekey_en),
+      .cfg_reloc_period  (build_reloc_period),
+      .cfg_part_weight   (build_part_weight),
+      .cfg_part_cap_slice(build_part_cap_slice),
+      .mnt_valid         (build_mnt_valid),
+      .mnt_op            (build_mnt_op),
+      .mnt_scope         (build_mnt_scope),
+      .mnt_part          (build_mnt_part),
+      .mnt_lo            (build_mnt_lo),
+      .mnt_hi            (build_mnt_hi),
+      .irq               (build_irq)
+  );
+
+  // ECC_LOC AND SYNDROME AS THE REGISTER SHOWS THEM
+  // A slice sends a tag location as {bank, row} with a row_w-bit row, a data
+  // location as {beat, entry} with the beat in bit 14, and a reverse-pointer
+  // location as the entry in [13:0].
+  function automatic logic [31:0] spec_loc(input logic [1:0] array, input logic [15:0] loc,
+                                           input int row_w);
+    logic [9:0] row;
+    logic [4:0] bank;
+    row  = 10'(loc & ((16'h1 << row_w) - 16'h1));
+    bank = 5'(loc >> row_w);
+    case (array)
+      2'd0: return {17'd0, bank, row};
+      2'd1: return {17'd0, loc[14], loc[13:0]};
+      2'd2: return {18'd0, loc[13:0]};
+      default: return 32'd0;
+    endcase
+  endfunction
+
+  // ECC_INFO from its fields
+  function automatic logic [31:0] ecc_info(input logic [7:0] syndrome, input logic overflow,
+                                           input logic line_valid, input logic [1:0] slice,
+                                           input logic [1:0] array, input logic uncorr);
+    return {16'd0, syndrome, overflow, line_valid, slice, array, uncorr, 1'b1};
+  endfunction
+
+  function automatic logic [7:0] spec_syndrome(input logic [1:0] array, input logic [7:0] syn);
+    case (array)
+      2'd0: return {1'b0, syn[6:0]};
+      2'd1: return syn;
+      2'd2: return {2'b00, syn[5:0]};
+      default: return 8'd0;
+    endcase
+  endfunction
 
   // REFERENCE TABLE
   reg_entry_t table_regs[$];
@@ -189,6 +297,10 @@ module tb_regs;
   endfunction
 
   // APB MASTER
+  function automatic logic sel_pready();
+    return (target == 0) ? apb_pready : build_pready;
+  endfunction
+
   task automatic apb_xfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata, output logic err);
     @(posedge clk);
@@ -202,13 +314,13 @@ module tb_regs;
     apb_penable <= 1'b1;
     @(negedge clk);
     // The unit has no wait states outside reset.
-    if (apb_pready !== 1'b1 && rst_n) begin
+    if (sel_pready() !== 1'b1 && rst_n) begin
       $error("PREADY low at %h", addr);
       errors++;
     end
-    while (apb_pready !== 1'b1) @(negedge clk);
-    rdata = apb_prdata;
-    err   = apb_pslverr;
+    while (sel_pready() !== 1'b1) @(negedge clk);
+    rdata = (target == 0) ? apb_prdata : build_prdata;
+    err   = (target == 0) ? apb_pslverr : build_pslverr;
     @(posedge clk);
     apb_psel <= 1'b0;
     apb_penable <= 1'b0;
@@ -331,6 +443,8 @@ module tb_regs;
     foreach (table_regs[i]) begin
       logic [31:0] v;
       v = $urandom();
+      // START is covered by the maintenance test
+      if (table_regs[i].addr == 12'h030) v[0] = 1'b0;
       value.push_back(v);
       if (table_regs[i].access == RW) wr(table_regs[i].addr, v);
     end
@@ -350,7 +464,8 @@ module tb_regs;
         logic [31:0] bytes;
         old_value = value[i] & table_regs[i].write_mask;
         new_value = $urandom();
-        strb = 4'($urandom());
+        if (table_regs[i].addr == 12'h030) new_value[0] = 1'b0;
+        strb  = 4'($urandom());
         bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
         wr(table_regs[i].addr, new_value, 1'b0, strb);
         expect_rd(table_regs[i].addr,
@@ -397,6 +512,20 @@ module tb_regs;
       $error("CTRL or RELOC_PERIOD not driven to the slices");
       errors++;
     end
+    // a relocation period of 0 is used as 1 and still reads 0
+    wr(12'h010, 32'h0);
+    settle();
+    expect_rd(12'h010, 32'h0, "RELOC_PERIOD 0");
+    if (cfg_reloc_period !== 16'd1) begin
+      $error("RELOC_PERIOD 0 sends %0d to the slices", cfg_reloc_period);
+      errors++;
+    end
+    wr(12'h010, 32'h1);
+    settle();
+    if (cfg_reloc_period !== 16'd1) begin
+      $error("RELOC_PERIOD 1 sends %0d to the slices", cfg_reloc_period);
+      errors++;
+    end
   endtask
 
   task automatic test_status();
@@ -407,22 +536,71 @@ module tb_regs;
       kc_epoch       <= $urandom_range(1);
       key_ready      <= $urandom_range(1);
       st_transition  <= $urandom_range(1);
-      mnt_busy       <= $urandom_range(1);
       st_reloc_ptr   <= 11'($urandom());
       st_epoch_count <= $urandom();
       @(posedge clk);
-      want = {27'd0, key_ready, mnt_busy, st_transition, kc_epoch, blk_init_done};
+      want = {27'd0, key_ready, 1'b0, st_transition, kc_epoch, blk_init_done};
       expect_rd(12'h00C, want, "STATUS");
-      expect_rd(12'h014, {21'd0, st_reloc_ptr}, "RELOC_PTR");
+      // the pointer shows only during a transition
+      expect_rd(12'h014, st_transition ? {21'd0, st_reloc_ptr} : 32'h0, "RELOC_PTR");
       expect_rd(12'h018, st_epoch_count, "EPOCH_COUNT");
-      expect_rd(12'h034, {31'd0, mnt_busy}, "MNT_STATUS busy");
+      expect_rd(12'h034, 32'h0, "MNT_STATUS idle");
     end
     @(posedge clk);
-    mnt_busy <= 1'b0;
+    st_transition <= 1'b0;
+    st_reloc_ptr  <= 11'h7FF;
+    @(posedge clk);
+    expect_rd(12'h014, 32'h0, "RELOC_PTR outside a transition");
+    @(posedge clk);
+    st_transition <= 1'b1;
+    @(posedge clk);
+    expect_rd(12'h014, 32'h7FF, "RELOC_PTR at the top of its field");
+    @(posedge clk);
+    st_transition <= 1'b0;
+    st_reloc_ptr  <= '0;
+  endtask
+
+  // MNT_STATUS bits as the register shows them
+  function automatic logic [31:0] mnt_status(input logic busy, input logic done,
+                                             input logic rejected, input logic wb_error,
+                                             input logic [3:0] slice_done);
+    return {24'd0, slice_done, wb_error, rejected, done, busy};
+  endfunction
+
+  // Writes MNT_CTRL and counts the maintenance requests that follow.
+  task automatic mnt_write(input logic [31:0] value, output int requests, output logic [1:0] op,
+                           output logic [1:0] scope, output logic [3:0] part);
+    requests = 0;
+    op = 'x;
+    scope = 'x;
+    part = 'x;
+    fork
+      wr(12'h030, value);
+      repeat (6) begin
+        @(posedge clk);
+        if ((target == 0) ? mnt_valid : build_mnt_valid) begin
+          requests++;
+          op    = (target == 0) ? mnt_op : build_mnt_op;
+          scope = (target == 0) ? mnt_scope : build_mnt_scope;
+          part  = (target == 0) ? mnt_part : build_mnt_part;
+        end
+      end
+    join
+  endtask
+
+  task automatic pulse_mnt_done();
+    @(posedge clk);
+    mnt_done <= 1'b1;
+    @(posedge clk);
+    mnt_done <= 1'b0;
+    settle();
   endtask
 
   task automatic test_maintenance();
-    bit seen;
+    int n;
+    logic [1:0] op;
+    logic [1:0] scope;
+    logic [3:0] part;
     wr(12'h038, 32'hDEAD_BEEF);
     wr(12'h03C, 32'h0000_00A5);
     wr(12'h040, 32'h1234_5678);
@@ -432,66 +610,186 @@ module tb_regs;
       $error("maintenance range %h..%h", mnt_lo, mnt_hi);
       errors++;
     end
-    seen = 0;
-    fork
-      wr(12'h030, 32'h0000_0B17);  // start, clean-invalidate, whole cache, partition 11
-      begin
-        repeat (6) begin
-          @(posedge clk);
-          if (mnt_valid) begin
-            if (seen) begin
-              $error("mnt_valid longer than one cycle");
-              errors++;
-            end
-            seen = 1;
-            if (mnt_op !== 2'd3 || mnt_scope !== 2'd2 || mnt_part !== 4'd11) begin
-              $error("maintenance request fields %0d %0d %0d", mnt_op, mnt_scope, mnt_part);
-              errors++;
-            end
-          end
-        end
-      end
-    join
-    if (!seen) begin
-      $error("START gave no maintenance request");
+    wr(12'h020, 32'h7F);
+
+    // accepted start: clean-invalidate, whole cache, partition 11
+    mnt_write(32'h0000_0B17, n, op, scope, part);
+    if (n != 1 || op !== 2'd3 || scope !== 2'd2 || part !== 4'd11) begin
+      $error("accepted START gave %0d requests, fields %0d %0d %0d", n, op, scope, part);
       errors++;
     end
     expect_rd(12'h030, 32'h0000_0B16, "MNT_CTRL after START");
-    expect_rd(12'h034, 32'h0, "MNT_STATUS idle");
+    expect_rd(12'h034, mnt_status(1, 0, 0, 0, 4'h0), "MNT_STATUS busy");
+    expect_rd(12'h00C, {27'd0, key_ready, 1'b1, st_transition, kc_epoch, blk_init_done},
+              "STATUS.MNT_BUSY");
 
-    // done sets MNT_STATUS.DONE and the interrupt bit, a new START clears DONE
-    @(posedge clk);
-    mnt_done <= 1'b1;
-    @(posedge clk);
-    mnt_done <= 1'b0;
-    settle();
-    expect_rd(12'h034, 32'h2, "MNT_STATUS done");
-    expect_rd(12'h020, 32'h1 << 2, "IRQ_STATUS maintenance done");
-    wr(12'h020, 32'h4);
-    wr(12'h030, 32'h0000_0003);
-    expect_rd(12'h034, 32'h0, "MNT_STATUS after START");
-
-    // a START while busy is ignored
-    @(posedge clk);
-    mnt_busy <= 1'b1;
-    seen = 0;
-    fork
-      wr(12'h030, 32'h1);
-      repeat (6) begin
-        @(posedge clk);
-        if (mnt_valid) seen = 1;
-      end
-    join
-    if (seen) begin
+    // a start while one runs is refused and leaves MNT_CTRL alone
+    mnt_write(32'h0000_0203, n, op, scope, part);
+    if (n != 0) begin
       $error("START while busy gave a request");
       errors++;
     end
+    expect_rd(12'h030, 32'h0000_0B16, "MNT_CTRL after a refused START");
+    expect_rd(12'h034, mnt_status(1, 0, 1, 0, 4'h0), "MNT_STATUS refused while busy");
+
+    // slice completion and a clean error collect while busy
     @(posedge clk);
-    mnt_busy <= 1'b0;
+    mnt_slice_done <= 4'b0101;
+    @(posedge clk);
+    mnt_slice_done <= 4'b0000;
+    mnt_wb_error   <= 1'b1;
+    @(posedge clk);
+    mnt_wb_error   <= 1'b0;
+    mnt_slice_done <= 4'b1000;
+    @(posedge clk);
+    mnt_slice_done <= 4'b0000;
+    settle();
+    expect_rd(12'h034, mnt_status(1, 0, 1, 1, 4'b1101), "MNT_STATUS slices and error");
+    expect_rd(12'h020, 32'h0, "IRQ_STATUS before completion");
+
+    // completion drops BUSY, sets DONE and the interrupt bit
+    @(posedge clk);
+    mnt_slice_done <= 4'b0010;
+    @(posedge clk);
+    mnt_slice_done <= 4'b0000;
+    pulse_mnt_done();
+    expect_rd(12'h034, mnt_status(0, 1, 1, 1, 4'hF), "MNT_STATUS done");
+    expect_rd(12'h00C, {27'd0, key_ready, 1'b0, st_transition, kc_epoch, blk_init_done},
+              "STATUS after completion");
+    expect_rd(12'h020, 32'h1 << 2, "IRQ_STATUS maintenance done");
+    wr(12'h020, 32'h4);
+
+    // an accepted start clears the results of the last one
+    mnt_write(32'h0000_0003, n, op, scope, part);
+    if (n != 1 || op !== 2'd1 || scope !== 2'd0 || part !== 4'd0) begin
+      $error("second START gave %0d requests, fields %0d %0d %0d", n, op, scope, part);
+      errors++;
+    end
+    expect_rd(12'h034, mnt_status(1, 0, 0, 0, 4'h0), "MNT_STATUS after a new START");
+    pulse_mnt_done();
+    expect_rd(12'h034, mnt_status(0, 1, 0, 0, 4'h0), "MNT_STATUS second done");
+
+    // OP 0 and SCOPE 3 are refused and keep DONE
+    mnt_write(32'h0000_0A11, n, op, scope, part);
+    if (n != 0) begin
+      $error("START with OP 0 gave a request");
+      errors++;
+    end
+    expect_rd(12'h030, 32'h0000_0002, "MNT_CTRL after OP 0");
+    expect_rd(12'h034, mnt_status(0, 1, 1, 0, 4'h0), "MNT_STATUS after OP 0");
+    mnt_write(32'h0000_051D, n, op, scope, part);
+    if (n != 0) begin
+      $error("START with SCOPE 3 gave a request");
+      errors++;
+    end
+    expect_rd(12'h030, 32'h0000_0002, "MNT_CTRL after SCOPE 3");
+    expect_rd(12'h034, mnt_status(0, 1, 1, 0, 4'h0), "MNT_STATUS after SCOPE 3");
+
+    // a write without START stores the fields and keeps the status
+    mnt_write(32'h0000_FF1C, n, op, scope, part);
+    if (n != 0) begin
+      $error("MNT_CTRL write without START gave a request");
+      errors++;
+    end
+    expect_rd(12'h030, 32'h0000_0F1C, "MNT_CTRL without START");
+    expect_rd(12'h034, mnt_status(0, 1, 1, 0, 4'h0), "MNT_STATUS without START");
+
+    // engine reports while idle change nothing
+    wr(12'h020, 32'h7F);
+    @(posedge clk);
+    mnt_slice_done <= 4'hF;
+    mnt_wb_error   <= 1'b1;
+    @(posedge clk);
+    mnt_slice_done <= 4'h0;
+    mnt_wb_error   <= 1'b0;
+    pulse_mnt_done();
+    expect_rd(12'h034, mnt_status(0, 1, 1, 0, 4'h0), "MNT_STATUS after idle reports");
+    expect_rd(12'h020, 32'h0, "IRQ_STATUS after an idle done");
+
+    // every OP and SCOPE from idle
+    for (int value = 0; value < 16; value++) begin
+      logic [1:0] want_op;
+      logic [1:0] want_scope;
+      logic accept;
+      want_op = 2'(value);
+      want_scope = 2'(value >> 2);
+      accept = (want_op != 2'd0) && (want_scope != 2'd3);
+      mnt_write({27'd0, want_scope, want_op, 1'b1}, n, op, scope, part);
+      if (n != int'(accept) || (accept && (op !== want_op || scope !== want_scope))) begin
+        $error("OP %0d SCOPE %0d gave %0d requests", want_op, want_scope, n);
+        errors++;
+      end
+      expect_rd(12'h034, accept ? mnt_status(1, 0, 0, 0, 4'h0) : mnt_status(0, 1, 1, 0, 4'h0),
+                $sformatf("MNT_STATUS for OP %0d SCOPE %0d", want_op, want_scope));
+      if (accept) begin
+        pulse_mnt_done();
+        // leave REJECTED set again so each case starts from the same status
+        mnt_write(32'h0000_0001, n, op, scope, part);
+      end
+    end
+    wr(12'h030, 32'h0);
+    wr(12'h020, 32'h7F);
+  endtask
+
+  // The shipped build has no maintenance engine and refuses every start.
+  task automatic test_build();
+    int n;
+    logic [1:0] op;
+    logic [1:0] scope;
+    logic [3:0] part;
+    target = 1;
+    expect_rd(12'h004, BUILD_DEFAULT_VALUE, "BUILD of the full-size skewed build");
+    expect_rd(12'h034, 32'h0, "build MNT_STATUS reset");
+    for (int value = 0; value < 16; value++) begin
+      mnt_write({27'd0, 2'(value >> 2), 2'(value), 1'b1}, n, op, scope, part);
+      if (n != 0) begin
+        $error("build accepted START with OP %0d SCOPE %0d", value % 4, value / 4);
+        errors++;
+      end
+      expect_rd(12'h034, mnt_status(0, 0, 1, 0, 4'h0), "build MNT_STATUS refused");
+      expect_rd(12'h030, 32'h0, "build MNT_CTRL after a refused START");
+      expect_rd(12'h00C, {27'd0, key_ready, 1'b0, st_transition, kc_epoch, blk_init_done},
+                "build STATUS after a refused START");
+    end
+    @(posedge clk);
+    mnt_slice_done <= 4'hF;
+    mnt_wb_error   <= 1'b1;
+    mnt_done       <= 1'b1;
+    @(posedge clk);
+    mnt_slice_done <= 4'h0;
+    mnt_wb_error   <= 1'b0;
+    mnt_done       <= 1'b0;
+    settle();
+    expect_rd(12'h034, mnt_status(0, 0, 1, 0, 4'h0), "build MNT_STATUS after engine inputs");
+    expect_rd(12'h020, 32'h0, "build IRQ_STATUS.MNT_DONE never set");
+    wr(12'h030, 32'h0000_0B16);
+    expect_rd(12'h030, 32'h0000_0B16, "build MNT_CTRL fields without START");
+
+    // a relocation period of 0 is used as 1 and still reads 0
+    wr(12'h010, 32'h0);
+    settle();
+    expect_rd(12'h010, 32'h0, "build RELOC_PERIOD 0");
+    if (build_reloc_period !== 16'd1) begin
+      $error("build RELOC_PERIOD 0 sends %0d", build_reloc_period);
+      errors++;
+    end
+    wr(12'h010, 32'd64);
+
+    // tag location at full size
+    wr(12'h058, 32'h0);
+    pulse_ecc(4'b0001, 4'b0000, 8'b00, {48'd0, 16'((9 << BUILD_ROW_W) | 10'h3FF)}, 4'b0001,
+              136'h1_2345_6789, {24'd0, 8'hFF});
+    settle();
+    expect_rd(12'h05C, (32'd9 << 10) | 32'h3FF, "build ECC_LOC tag");
+    expect_rd(12'h058, ecc_info(8'h7F, 1'b0, 1'b1, 2'd0, 2'd0, 1'b0), "build ECC_INFO tag");
+    wr(12'h058, 32'h0);
+    target = 0;
   endtask
 
   // Each bit of IRQ_STATUS from its own source, in bit order.
   task automatic raise_irq(input int bit_index);
+    // completion counts only for an accepted operation
+    if (bit_index == 2) wr(12'h030, 32'h0000_0003);
     @(posedge clk);
     case (bit_index)
       0: begin
@@ -660,14 +958,15 @@ module tb_regs;
     wr(12'h058, 32'h0);
     expect_rd(12'h058, 32'h0, "ECC_INFO cleared");
 
-    // first error: slice 2, uncorrectable, data array, with a line address
+    // first error: slice 2, uncorrectable, reverse-pointer array, with a line address
     pulse_ecc(4'b0100, 4'b0100, arrays, locs, 4'b0100, lines, syns);
     settle();
     expect_rd(12'h054, 32'd1, "ECC_UNCORR one");
     expect_rd(12'h050, 32'd0, "ECC_CORR none");
-    expect_rd(12'h058, {16'd0, syns[2*8+:8], 1'b0, 1'b1, 2'd2, arrays[2*2+:2], 1'b1, 1'b1},
+    expect_rd(12'h058, ecc_info(
+              spec_syndrome(arrays[2*2+:2], syns[2*8+:8]), 1'b0, 1'b1, 2'd2, arrays[2*2+:2], 1'b1),
               "ECC_INFO first");
-    expect_rd(12'h05C, {16'd0, locs[2*16+:16]}, "ECC_LOC first");
+    expect_rd(12'h05C, spec_loc(arrays[2*2+:2], locs[2*16+:16], P_ROW_W), "ECC_LOC first");
     expect_rd(12'h060, {lines[2*34+:26], 6'd0}, "ECC_ADDR_L first");
     expect_rd(12'h064, {24'd0, lines[2*34+26+:8]}, "ECC_ADDR_H first");
 
@@ -675,7 +974,8 @@ module tb_regs;
     pulse_ecc(4'b0001, 4'b0000, arrays, locs, 4'b0000, lines, syns);
     settle();
     expect_rd(12'h050, 32'd1, "ECC_CORR one");
-    expect_rd(12'h058, {16'd0, syns[2*8+:8], 1'b1, 1'b1, 2'd2, arrays[2*2+:2], 1'b1, 1'b1},
+    expect_rd(12'h058, ecc_info(
+              spec_syndrome(arrays[2*2+:2], syns[2*8+:8]), 1'b1, 1'b1, 2'd2, arrays[2*2+:2], 1'b1),
               "ECC_INFO overflow");
 
     // any write clears the log and both counts
@@ -691,8 +991,10 @@ module tb_regs;
     settle();
     expect_rd(12'h050, 32'd2, "ECC_CORR three slices");
     expect_rd(12'h054, 32'd1, "ECC_UNCORR three slices");
-    expect_rd(12'h058, {16'd0, syns[0+:8], 1'b1, 1'b0, 2'd0, arrays[0+:2], 1'b0, 1'b1},
+    expect_rd(12'h058, ecc_info(
+              spec_syndrome(arrays[0+:2], syns[0+:8]), 1'b1, 1'b0, 2'd0, arrays[0+:2], 1'b0),
               "ECC_INFO three slices");
+    expect_rd(12'h05C, spec_loc(arrays[0+:2], locs[0+:16], P_ROW_W), "ECC_LOC three slices");
     expect_rd(12'h060, 32'h0, "ECC_ADDR_L without a line");
 
     // an event in the cycle of the clear lands in the fresh log
@@ -719,7 +1021,8 @@ module tb_regs;
     settle();
     expect_rd(12'h050, 32'd1, "ECC_CORR event during clear");
     expect_rd(12'h054, 32'd0, "ECC_UNCORR event during clear");
-    expect_rd(12'h058, {16'd0, syns[3*8+:8], 1'b0, 1'b1, 2'd3, arrays[3*2+:2], 1'b0, 1'b1},
+    expect_rd(12'h058, ecc_info(
+              spec_syndrome(arrays[3*2+:2], syns[3*8+:8]), 1'b0, 1'b1, 2'd3, arrays[3*2+:2], 1'b0),
               "ECC_INFO event during clear");
 
     // counts saturate
@@ -731,6 +1034,32 @@ module tb_regs;
     pulse_ecc(4'b0001, 4'b0000, arrays, locs, 4'b0000, lines, syns);
     settle();
     expect_rd(12'h050, 32'hFFFF_FFFF, "ECC_CORR stays saturated");
+    wr(12'h058, 32'h0);
+    wr(12'h020, 32'h7F);
+  endtask
+
+  // One error per array with the layouts written out by hand, at the reduced
+  // row count of u_dut.
+  task automatic ecc_loc_case(input logic [1:0] array, input logic [15:0] loc,
+                              input logic [7:0] syndrome, input logic [31:0] want_loc,
+                              input logic [7:0] want_syndrome, input string what);
+    wr(12'h058, 32'h0);
+    pulse_ecc(4'b0010, 4'b0010, {4{array}}, {4{loc}}, 4'b0000, '0, {4{syndrome}});
+    settle();
+    expect_rd(12'h05C, want_loc, {"ECC_LOC ", what});
+    expect_rd(12'h058, ecc_info(want_syndrome, 1'b0, 1'b0, 2'd1, array, 1'b1), {"ECC_INFO ", what});
+  endtask
+
+  task automatic test_ecc_loc();
+    // tag: bank 13, row 0x55 of a 7-bit row
+    ecc_loc_case(2'd0, 16'((13 << P_ROW_W) | 16'h55), 8'hFF, 32'h0000_3455, 8'h7F, "tag bank 13");
+    // tag: bank 23 (skew 1, way 11), the last row
+    ecc_loc_case(2'd0, 16'((23 << P_ROW_W) | 16'h7F), 8'h2A, 32'h0000_5C7F, 8'h2A, "tag bank 23");
+    // data: beat 1 of entry 0x2ABC, bit 15 of the event is not shown
+    ecc_loc_case(2'd1, 16'hEABC, 8'hC3, 32'h0000_6ABC, 8'hC3, "data beat 1");
+    ecc_loc_case(2'd1, 16'h1FFF, 8'h01, 32'h0000_1FFF, 8'h01, "data beat 0");
+    // reverse pointer: entry only, six syndrome bits
+    ecc_loc_case(2'd2, 16'hFFFF, 8'hFF, 32'h0000_3FFF, 8'h3F, "reverse pointer");
     wr(12'h058, 32'h0);
     wr(12'h020, 32'h7F);
   endtask
@@ -753,8 +1082,9 @@ module tb_regs;
     st_reloc_ptr = '0;
     st_epoch_count = '0;
     st_epoch_done = 1'b0;
-    mnt_busy = 1'b0;
     mnt_done = 1'b0;
+    mnt_slice_done = '0;
+    mnt_wb_error = 1'b0;
     ev_hit_valid = '0;
     ev_hit_part = '0;
     ev_miss_valid = '0;
@@ -775,7 +1105,9 @@ module tb_regs;
   initial begin
     build_table();
     repeat (3) @(posedge clk);
-    if (apb_pready !== 1'b0 || apb_pslverr !== 1'b0 || irq !== 1'b0 || mnt_valid !== 1'b0) begin
+    if (apb_pready !== 1'b0 || apb_pslverr !== 1'b0 || irq !== 1'b0 || mnt_valid !== 1'b0 ||
+        build_pready !== 1'b0 || build_pslverr !== 1'b0 || build_irq !== 1'b0 ||
+        build_mnt_valid !== 1'b0) begin
       $error("outputs active in reset");
       errors++;
     end
@@ -814,6 +1146,8 @@ module tb_regs;
     test_interrupts();
     test_counters();
     test_ecc_log();
+    test_ecc_loc();
+    test_build();
     $display("checked %0d registers", table_regs.size());
     if (errors == 0) $display("TEST PASSED tb_regs");
     else $fatal(1, "TEST FAILED tb_regs with %0d errors", errors);

@@ -388,11 +388,13 @@ module tb_xbar;
 
   // Every port feeds slice 0 from its own partition and the slice drains at
   // full rate, so each backlogged partition should get weight/sum of grants.
+  // A programmed weight of 0 counts as 1.
   task automatic weighted_phase(input int w[NP], input int cycles);
     int weights[PARTS];
     int total;
     int wsum;
     int got[NP];
+    int share[NP];
     for (int i = 0; i < PARTS; i++) weights[i] = 1;
     for (int p = 0; p < NP; p++) weights[p+4] = w[p];
     set_weights(weights);
@@ -408,9 +410,10 @@ module tb_xbar;
     total = 0;
     wsum  = 0;
     for (int p = 0; p < NP; p++) begin
-      got[p] = part_grants[p+4];
+      share[p] = (w[p] == 0) ? 1 : w[p];
+      got[p]   = part_grants[p+4];
       total += got[p];
-      wsum += (w[p] == 0) ? 0 : w[p];
+      wsum += share[p];
     end
     if (total < cycles - 2) begin
       $error("saturated slice granted %0d lines in %0d cycles", total, cycles);
@@ -419,15 +422,13 @@ module tb_xbar;
     for (int p = 0; p < NP; p++) begin
       real want;
       real slack;
-      if (wsum == 0) want = real'(total) / NP;
-      else if (w[p] == 0) want = 0.0;
-      else want = real'(total) * w[p] / wsum;
+      want  = real'(total) * share[p] / wsum;
       // Every round gives each partition exactly its weight, so a partial
       // round at either end of the window is the only slack.
-      slack = (wsum == 0) ? 2.0 : w[p] + 2.0;
+      slack = share[p] + 2.0;
       $display("weights %0d %0d %0d %0d: partition %0d got %0d, expected %0.1f", w[0], w[1], w[2],
                w[3], p + 4, got[p], want);
-      if (real'(got[p]) > want + slack || real'(got[p]) < want - slack) begin
+      if (real'(got[p]) > want + slack || real'(got[p]) < want - slack || got[p] == 0) begin
         $error("partition %0d got %0d of %0d grants, expected %0.1f", p + 4, got[p], total, want);
         errors++;
       end
@@ -528,6 +529,8 @@ module tb_xbar;
     weighted_phase('{5, 0, 5, 0}, 4000);
     weighted_phase('{200, 1, 50, 7}, 8000);
     weighted_phase('{0, 0, 0, 0}, 4000);
+    weighted_phase('{0, 255, 0, 255}, 8000);
+    weighted_phase('{0, 3, 7, 1}, 4000);
 
     check_drained();
     if (errors == 0) $display("TEST PASSED tb_xbar");
