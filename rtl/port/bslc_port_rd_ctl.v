@@ -1,0 +1,370 @@
+// Read transaction table, same-ID ordering and R beat scheduling.
+module bslc_port_rd_ctl (
+    input clk,
+    input rst_n,
+    input blk_init_done,
+
+    // upstream AR
+    input  [ 7:0] s_axi_arid,
+    input  [11:0] s_axi_araddr,   // offset in the 4 KB page
+    input  [ 7:0] s_axi_arlen,
+    input  [ 2:0] s_axi_arsize,
+    input  [ 1:0] s_axi_arburst,
+    input  [ 3:0] s_axi_arcache,
+    input         s_axi_arvalid,
+    output        s_axi_arready,
+
+    // accepted AR toward the splitter
+    output       rdc_ar_push,
+    output [4:0] rdc_ar_txn,
+    output       rdc_ar_pass,
+    input        split_ar_full,
+
+    // reservation from the splitter
+    input       split_rsv_valid,
+    input [4:0] split_rsv_txn,
+    input [6:0] split_rsv_base,
+
+    // ROB fill state
+    input         rob_lfill_valid,
+    input [  6:0] rob_lfill_slot,
+    input         rob_bfill_valid,
+    input [  6:0] rob_bfill_slot,
+    input         rob_bfill_half,
+    input [255:0] rob_filled,
+
+    // beat issue toward the ROB
+    input         rob_iss_credit,
+    output        rdc_iss_valid,
+    output [ 6:0] rdc_iss_slot,
+    output        rdc_iss_col,
+    output [ 7:0] rdc_iss_id,
+    output        rdc_iss_last,
+    output [31:0] rdc_iss_lanes,
+    output        rdc_iss_drain,
+
+    // R completion on the bus
+    input r_last_done
+);
+
+  // Shared include files hold more constants than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bslc_cfg.vh"
+  `include "bslc_axi.vh"
+  `include "bslc_port_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = PORT_RD_TXNS;
+
+  integer i;
+
+  // OUTSTANDING COUNT
+  localparam [PORT_RD_CNT_W-1:0] RD_LIMIT = BSLC_MAX_RD_OUT;
+
+  // READY is gated by a local copy of init done so that it leaves a flop.
+  reg                      rdc_open_q;
+  reg  [PORT_RD_CNT_W-1:0] rdc_count_q;
+
+  wire                     rdc_ar_ready = rdc_open_q && (rdc_count_q < RD_LIMIT) && !split_ar_full;
+  wire                     rdc_accept = s_axi_arvalid && rdc_ar_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdc_open_q  <= 1'b0;
+      rdc_count_q <= {PORT_RD_CNT_W{1'b0}};
+    end else begin
+      rdc_open_q <= blk_init_done;
+      case ({
+        rdc_accept, r_last_done
+      })
+        2'b10:   rdc_count_q <= rdc_count_q + 1'b1;
+        2'b01:   rdc_count_q <= rdc_count_q - 1'b1;
+        default: rdc_count_q <= rdc_count_q;
+      endcase
+    end
+  end
+
+  // TRANSACTION TABLE
+  reg [N-1:0] tbl_valid_q;
+  reg [N-1:0] tbl_reserved_q;
+  reg [N-1:0] tbl_pass_q;
+  reg [N-1:0] tbl_has_prev_q;
+  reg [N-1:0] tbl_tail_q;
+  reg [N-1:0] tbl_ready_q;
+  reg [N-1:0] tbl_half_q;
+  reg [  7:0] tbl_id_q       [0:N-1];
+  reg [  4:0] tbl_prev_q     [0:N-1];
+  reg [ 11:0] tbl_addr_q     [0:N-1];
+  reg [  7:0] tbl_left_q     [0:N-1];
+  reg [  3:0] tbl_len_q      [0:N-1];  // WRAP length
+  reg [  2:0] tbl_size_q     [0:N-1];
+  reg [  1:0] tbl_burst_q    [0:N-1];
+  reg [  6:0] tbl_slot_q     [0:N-1];
+
+  // free entry, lowest first
+  reg [  4:0] tbl_free_idx;
+
+  always @(*) begin
+    tbl_free_idx = 5'd0;
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      if (!tbl_valid_q[i]) begin
+        tbl_free_idx = i[4:0];
+      end
+    end
+  end
+
+  // tail of the same ID
+  reg [N-1:0] tbl_id_match;
+  reg [  4:0] tbl_id_match_idx;
+
+  always @(*) begin
+    tbl_id_match_idx = 5'd0;
+    for (i = 0; i < N; i = i + 1) begin
+      tbl_id_match[i] = tbl_valid_q[i] && tbl_tail_q[i] && (tbl_id_q[i] == s_axi_arid);
+      if (tbl_id_match[i]) begin
+        tbl_id_match_idx = i[4:0];
+      end
+    end
+  end
+
+  wire ar_pass = !s_axi_arcache[BSLC_CACHE_MODIFIABLE] ||
+      (s_axi_arcache[BSLC_CACHE_WALLOC:BSLC_CACHE_RALLOC] == 2'b00);
+
+  // CURRENT AND NEXT TRANSACTION
+  reg cur_valid_q;
+  reg [4:0] cur_idx_q;
+  reg cur_fresh_q;  // next beat opens a ROB line
+  reg cur_pass_q;
+  reg [7:0] cur_id_q;
+  reg [11:0] cur_addr_q;
+  reg [7:0] cur_left_q;
+  reg [3:0] cur_len_q;
+  reg [2:0] cur_size_q;
+  reg [1:0] cur_burst_q;
+  reg [6:0] cur_slot_q;
+  reg cur_half_q;
+  reg next_valid_q;
+  reg [4:0] next_idx_q;
+
+  // BEAT ISSUE
+  wire [7:0] cur_fill_bit = {cur_slot_q, cur_pass_q & cur_half_q};
+  wire cur_ready_now = rob_filled[cur_fill_bit];
+  wire cur_issue = cur_valid_q && cur_ready_now && rob_iss_credit;
+  wire cur_last = cur_left_q == 8'd0;
+
+  wire [11:0] cur_walk_next;
+  wire cur_walk_change;
+
+  bslc_port_walk u_walk (
+      .walk_addr       (cur_addr_q),
+      .walk_len        (cur_len_q),
+      .walk_size       (cur_size_q),
+      .walk_burst      (cur_burst_q),
+      .walk_next       (cur_walk_next),
+      .walk_line_change(cur_walk_change)
+  );
+
+  wire         cur_end_line = cur_last || (cur_pass_q ? cur_half_q : cur_walk_change);
+  wire         cur_retire = cur_issue && cur_last;
+
+  // lanes of a cacheable beat
+  wire [  4:0] lane_lo = cur_addr_q[4:0];
+  wire [  4:0] lane_size_mask = (cur_size_q >= 3'd5) ? 5'h1f : ((5'd1 << cur_size_q) - 5'd1);
+  wire [  4:0] lane_hi = cur_addr_q[4:0] | lane_size_mask;
+  wire [ 31:0] lane_ge = ~((32'd1 << lane_lo) - 32'd1);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ 32:0] lane_le_wide = (33'd2 << lane_hi) - 33'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 31:0] lane_mask = cur_pass_q ? 32'hffff_ffff : (lane_ge & lane_le_wide[31:0]);
+
+  // SWITCHING
+  // The current transaction gives way only at a line boundary, and only when
+  // its next line has not arrived while another one is ready.
+  wire         cur_swap = cur_valid_q && cur_fresh_q && !cur_ready_now && next_valid_q;
+  wire         cur_open = !cur_valid_q || cur_retire;
+  wire         cur_take_next = (cur_open || cur_swap) && next_valid_q;
+
+  reg  [N-1:0] arb_base;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      arb_base[i] = tbl_valid_q[i] && tbl_reserved_q[i] && !tbl_has_prev_q[i] &&
+          !(cur_valid_q && (cur_idx_q == i[4:0])) && !(next_valid_q && (next_idx_q == i[4:0]));
+    end
+  end
+
+  wire [N-1:0] arb_ready = arb_base & tbl_ready_q;
+  wire         arb_any_ready = |arb_ready;
+  wire         arb_for_cur = cur_open && !next_valid_q;
+  wire [N-1:0] arb_req = (arb_for_cur && !arb_any_ready) ? arb_base : arb_ready;
+  wire [N-1:0] arb_grant;
+  wire         arb_any = |arb_req;
+  wire         cur_take_arb = arb_for_cur && arb_any;
+  wire         next_fill = !cur_take_arb && arb_any_ready && (!next_valid_q || cur_take_next);
+
+  bslc_rr_arb #(
+      .N(N)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (arb_req),
+      .advance(cur_take_arb || next_fill),
+      .grant  (arb_grant)
+  );
+
+  reg [4:0] arb_idx;
+
+  always @(*) begin
+    arb_idx = 5'd0;
+    for (i = 0; i < N; i = i + 1) begin
+      if (arb_grant[i]) begin
+        arb_idx = i[4:0];
+      end
+    end
+  end
+
+  wire [4:0] load_idx = cur_take_next ? next_idx_q : arb_idx;
+  wire       cur_load = cur_take_next || cur_take_arb;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid_q  <= 1'b0;
+      cur_fresh_q  <= 1'b0;
+      next_valid_q <= 1'b0;
+    end else begin
+      if (cur_load) begin
+        cur_valid_q <= 1'b1;
+        cur_fresh_q <= 1'b1;
+      end else if (cur_retire) begin
+        cur_valid_q <= 1'b0;
+      end else if (cur_issue) begin
+        cur_fresh_q <= cur_end_line;
+      end
+      if (next_fill) begin
+        next_valid_q <= 1'b1;
+      end else if (cur_take_next) begin
+        next_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cur_load) begin
+      cur_idx_q   <= load_idx;
+      cur_pass_q  <= tbl_pass_q[load_idx];
+      cur_id_q    <= tbl_id_q[load_idx];
+      cur_addr_q  <= tbl_addr_q[load_idx];
+      cur_left_q  <= tbl_left_q[load_idx];
+      cur_len_q   <= tbl_len_q[load_idx];
+      cur_size_q  <= tbl_size_q[load_idx];
+      cur_burst_q <= tbl_burst_q[load_idx];
+      cur_slot_q  <= tbl_slot_q[load_idx];
+      cur_half_q  <= tbl_half_q[load_idx];
+    end else if (cur_issue) begin
+      cur_addr_q <= cur_walk_next;
+      cur_left_q <= cur_left_q - 8'd1;
+      cur_half_q <= !cur_half_q;
+      if (cur_end_line) begin
+        cur_slot_q <= cur_slot_q + 7'd1;
+      end
+    end
+    if (next_fill) begin
+      next_idx_q <= arb_idx;
+    end
+  end
+
+  // TABLE UPDATE
+  reg [N-1:0] tbl_fill_hit;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      tbl_fill_hit[i] = (rob_lfill_valid && (tbl_slot_q[i] == rob_lfill_slot)) ||
+          (rob_bfill_valid && (tbl_slot_q[i] == rob_bfill_slot) &&
+           (tbl_half_q[i] == rob_bfill_half));
+    end
+  end
+
+  // the swapped-out transaction saves its walker
+  wire swap_fill_hit = (!cur_pass_q && rob_lfill_valid && (rob_lfill_slot == cur_slot_q)) ||
+      (cur_pass_q && rob_bfill_valid && (rob_bfill_slot == cur_slot_q) &&
+       (rob_bfill_half == cur_half_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_valid_q    <= {N{1'b0}};
+      tbl_reserved_q <= {N{1'b0}};
+      tbl_has_prev_q <= {N{1'b0}};
+      tbl_tail_q     <= {N{1'b0}};
+      tbl_ready_q    <= {N{1'b0}};
+    end else begin
+      for (i = 0; i < N; i = i + 1) begin
+        if (tbl_fill_hit[i]) begin
+          tbl_ready_q[i] <= 1'b1;
+        end
+        if (cur_retire && (tbl_prev_q[i] == cur_idx_q)) begin
+          tbl_has_prev_q[i] <= 1'b0;
+        end
+        if (rdc_accept && tbl_id_match[i]) begin
+          tbl_tail_q[i] <= 1'b0;
+        end
+      end
+      if (cur_swap) begin
+        tbl_ready_q[cur_idx_q] <= swap_fill_hit;
+      end
+      if (split_rsv_valid) begin
+        tbl_reserved_q[split_rsv_txn] <= 1'b1;
+        tbl_ready_q[split_rsv_txn]    <= 1'b0;
+      end
+      if (cur_retire) begin
+        tbl_valid_q[cur_idx_q]    <= 1'b0;
+        tbl_reserved_q[cur_idx_q] <= 1'b0;
+        tbl_tail_q[cur_idx_q]     <= 1'b0;
+      end
+      if (rdc_accept) begin
+        tbl_valid_q[tbl_free_idx] <= 1'b1;
+        tbl_reserved_q[tbl_free_idx] <= 1'b0;
+        tbl_tail_q[tbl_free_idx] <= 1'b1;
+        tbl_ready_q[tbl_free_idx] <= 1'b0;
+        tbl_has_prev_q[tbl_free_idx] <= (|tbl_id_match) &&
+            !(cur_retire && (tbl_id_match_idx == cur_idx_q));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cur_swap) begin
+      tbl_addr_q[cur_idx_q] <= cur_addr_q;
+      tbl_left_q[cur_idx_q] <= cur_left_q;
+      tbl_slot_q[cur_idx_q] <= cur_slot_q;
+      tbl_half_q[cur_idx_q] <= cur_half_q;
+    end
+    if (split_rsv_valid) begin
+      tbl_slot_q[split_rsv_txn] <= split_rsv_base;
+    end
+    if (rdc_accept) begin
+      tbl_id_q[tbl_free_idx]    <= s_axi_arid;
+      tbl_prev_q[tbl_free_idx]  <= tbl_id_match_idx;
+      tbl_pass_q[tbl_free_idx]  <= ar_pass;
+      tbl_addr_q[tbl_free_idx]  <= s_axi_araddr;
+      tbl_left_q[tbl_free_idx]  <= s_axi_arlen;
+      tbl_len_q[tbl_free_idx]   <= s_axi_arlen[3:0];
+      tbl_size_q[tbl_free_idx]  <= s_axi_arsize;
+      tbl_burst_q[tbl_free_idx] <= s_axi_arburst;
+      tbl_half_q[tbl_free_idx]  <= 1'b0;
+    end
+  end
+
+  // OUTPUTS
+  assign s_axi_arready = rdc_ar_ready;
+  assign rdc_ar_push   = rdc_accept;
+  assign rdc_ar_txn    = tbl_free_idx;
+  assign rdc_ar_pass   = ar_pass;
+  assign rdc_iss_valid = cur_issue;
+  assign rdc_iss_slot  = cur_slot_q;
+  assign rdc_iss_col   = cur_pass_q ? cur_half_q : cur_addr_q[5];
+  assign rdc_iss_id    = cur_id_q;
+  assign rdc_iss_last  = cur_last;
+  assign rdc_iss_lanes = lane_mask;
+  assign rdc_iss_drain = cur_end_line;
+
+endmodule
