@@ -10,14 +10,13 @@ PERF_LIST   ?= dv/perf.list
 
 VERILATOR   ?= verilator
 SLANG       ?= slang
-RUMUR       ?= rumur
 PYTHON      ?= python3
 
 LINT_WAIVERS = rtl/lint/waivers.vlt
 BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
-.PHONY: all lint test elab model perf idf-vectors idf-check clean
+.PHONY: all lint test elab perf idf-vectors idf-check clean
 
 all: lint test elab
 
@@ -50,8 +49,8 @@ elab-%:
 	@tail -n 5 $(BUILD_DIR)/elab/$*.log
 
 # PROTOCOL MODELS, OUTSIDE CI
-model:
-	$(MAKE) -C model RUMUR=$(RUMUR) BUILD_DIR=$(abspath $(BUILD_DIR))/model
+MODEL_BUILD = $(BUILD_DIR)/model
+include model/model.mk
 
 # GENERATED IDF VECTORS
 idf-vectors:
