@@ -1,0 +1,58 @@
+module bslc_sctl_mshr_chk #(
+    parameter int MSHRS = 64,
+    parameter int ROW_W = 10
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [MSHRS-1:0] valid,
+    input logic [MSHRS-1:0] install,
+    input logic [     31:0] line       [MSHRS],
+    input logic [      3:0] way        [MSHRS],
+    input logic [ROW_W-1:0] row        [MSHRS],
+    input logic             alloc_valid,
+    input logic [      5:0] alloc_idx
+);
+
+  logic dup_line;
+  logic dup_loc;
+  always_comb begin
+    dup_line = 1'b0;
+    dup_loc  = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      for (int j = i + 1; j < MSHRS; j++) begin
+        if (valid[i] && valid[j] && line[i] == line[j]) dup_line = 1'b1;
+        if (valid[i] && valid[j] && install[i] && install[j] && way[i] == way[j] &&
+            row[i] == row[j])
+          dup_loc = 1'b1;
+      end
+    end
+  end
+
+  a_line_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_line)
+  else $error("%m: two MSHRs hold one line");
+
+  a_loc_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_loc)
+  else $error("%m: two MSHRs hold one location");
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !valid[alloc_idx])
+  else $error("%m: allocation of busy MSHR %0d", alloc_idx);
+
+endmodule
+
+bind bslc_sctl_mshr bslc_sctl_mshr_chk #(
+    .MSHRS(MSHRS),
+    .ROW_W(ROW_W)
+) u_mshr_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .valid      (mshr_valid_q),
+    .install    (mshr_install_q),
+    .line       (mshr_line_q),
+    .way        (mshr_way_q),
+    .row        (mshr_row_q),
+    .alloc_valid(mshr_alloc_valid),
+    .alloc_idx  (mshr_alloc_idx)
+);

@@ -1,0 +1,57 @@
+// Per-partition occupancy counters of one slice.
+module bslc_sctl_occ (
+    input clk,
+    input rst_n,
+
+    input        occ_inc,
+    input [ 3:0] occ_inc_part,
+    input [15:0] occ_dec,       // one removed line per bank
+    input [63:0] occ_dec_part,
+
+    output [16*15-1:0] occ
+);
+
+  // Shared include files hold more constants than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bslc_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  reg [BSLC_OCC_W-1:0] occ_count_q[0:BSLC_PARTS-1];
+
+  integer p;
+  integer b;
+
+  reg [4:0] occ_dec_count[0:BSLC_PARTS-1];
+  always @* begin
+    for (p = 0; p < BSLC_PARTS; p = p + 1) begin
+      occ_dec_count[p] = 5'd0;
+      for (b = 0; b < 16; b = b + 1) begin
+        if (occ_dec[b] && (occ_dec_part[4*b+:4] == p[3:0])) begin
+          occ_dec_count[p] = occ_dec_count[p] + 5'd1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (p = 0; p < BSLC_PARTS; p = p + 1) begin
+        occ_count_q[p] <= {BSLC_OCC_W{1'b0}};
+      end
+    end else begin
+      for (p = 0; p < BSLC_PARTS; p = p + 1) begin
+        occ_count_q[p] <= occ_count_q[p] +
+            {{(BSLC_OCC_W - 1) {1'b0}}, occ_inc && (occ_inc_part == p[3:0])} -
+            {{(BSLC_OCC_W - 5) {1'b0}}, occ_dec_count[p]};
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < BSLC_PARTS; g = g + 1) begin : g_out
+      assign occ[BSLC_OCC_W*g+:BSLC_OCC_W] = occ_count_q[g];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,244 @@
+// Retry structure that holds conflicting requests in age order until their holder lets go.
+module bslc_sctl_retry #(
+    parameter DEPTH = 32,
+    parameter MSHRS = 64,
+    parameter WBTS  = 64
+) (
+    input clk,
+    input rst_n,
+
+    // S8 updates
+    input        retry_push,            // new entry or a failed replay
+    input        retry_push_new,
+    input [ 4:0] retry_push_slot,
+    input [47:0] retry_push_req,
+    input [ 4:0] retry_push_wslot,
+    input        retry_push_wfull,
+    input [ 1:0] retry_push_hold_kind,
+    input [ 5:0] retry_push_hold_idx,
+    input [ 1:0] retry_push_hold_gen,
+    input        retry_squash,
+    input [ 4:0] retry_squash_slot,
+    input        retry_leave,
+    input [ 4:0] retry_leave_slot,
+
+    // replay select for S0
+    output        retry_sel_valid,
+    output [ 4:0] retry_sel_slot,
+    output [47:0] retry_sel_req,
+    output [ 4:0] retry_sel_wslot,
+    output        retry_sel_wfull,
+    input         retry_sel_take,
+
+    // holder state
+    input [  MSHRS-1:0] mshr_valid,
+    input [MSHRS*2-1:0] mshr_gen,
+    input [   WBTS-1:0] wbt_valid,
+    input [ WBTS*2-1:0] wbt_gen,
+
+    // line match at S6, youngest match at S7
+    input  [31:0] retry_cmp_tag_s6,
+    output        retry_match_s7,
+    output [ 4:0] retry_match_slot_s7,
+    output [ 1:0] retry_match_gen_s7,
+
+    // squash test of the S7 replay
+    input  [4:0] retry_s7_slot,
+    output       retry_s7_behind_waiting,
+
+    // free slot for the S7 op, never the one the S8 op took
+    input        retry_pick_excl_valid,
+    input  [4:0] retry_pick_excl_slot,
+    output [4:0] retry_free_slot,
+    output [5:0] retry_count
+);
+
+  // Shared include files hold more constants than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bslc_cfg.vh"
+  `include "bslc_req.vh"
+  `include "bslc_sctl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [DEPTH-1:0] RETRY_ONE = {{(DEPTH - 1) {1'b0}}, 1'b1};
+
+  // ENTRY STATE
+  reg [DEPTH-1:0] retry_valid_q;
+  reg [DEPTH-1:0] retry_inflight_q;
+  reg [DEPTH-1:0] retry_ready_q;
+  reg [DEPTH-1:0] retry_older_q[0:DEPTH-1];  // bit j set when entry j is older
+  reg [1:0] retry_hold_kind_q[0:DEPTH-1];
+  reg [5:0] retry_hold_idx_q[0:DEPTH-1];
+  reg [1:0] retry_hold_gen_q[0:DEPTH-1];
+  reg [1:0] retry_gen_q[0:DEPTH-1];  // steps each time the slot is taken
+  reg [47:0] retry_req_q[0:DEPTH-1];
+  reg [4:0] retry_wslot_q[0:DEPTH-1];
+  reg [DEPTH-1:0] retry_wfull_q;
+
+  integer i;
+  integer j;
+
+  // READINESS
+  // A level test of the holder every cycle, so a release that happened before
+  // the push is never missed.
+  reg [DEPTH-1:0] retry_held;
+  reg [DEPTH-1:0] retry_entry_held;
+  always @* begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      retry_entry_held[i] = (retry_hold_kind_q[i] == SCTL_HOLD_ENTRY) &&
+          retry_valid_q[retry_hold_idx_q[i][4:0]] && !retry_inflight_q[retry_hold_idx_q[i][4:0]] &&
+          (retry_gen_q[retry_hold_idx_q[i][4:0]] == retry_hold_gen_q[i]);
+      case (retry_hold_kind_q[i])
+        SCTL_HOLD_MSHR:
+        retry_held[i] = mshr_valid[retry_hold_idx_q[i]] &&
+            (mshr_gen[2*retry_hold_idx_q[i]+:2] == retry_hold_gen_q[i]);
+        SCTL_HOLD_WBT:
+        retry_held[i] = wbt_valid[retry_hold_idx_q[i]] &&
+            (wbt_gen[2*retry_hold_idx_q[i]+:2] == retry_hold_gen_q[i]);
+        SCTL_HOLD_ENTRY: retry_held[i] = retry_entry_held[i];
+        default: retry_held[i] = 1'b0;
+      endcase
+    end
+  end
+
+  // OLDEST READY
+  // The registered test lags by a cycle. A lock holder cannot take back a
+  // lock of the same generation, but an older entry whose replay has just
+  // failed waits again, so that case is also tested on current state. This
+  // keeps a younger replay of the line from issuing ahead of the older one.
+  wire [DEPTH-1:0] retry_ready = retry_ready_q & retry_valid_q & ~retry_inflight_q &
+      ~retry_entry_held;
+  reg [DEPTH-1:0] retry_oldest;
+  reg [4:0] retry_sel_slot_c;
+  always @* begin
+    retry_sel_slot_c = 5'd0;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      retry_oldest[i] = retry_ready[i] && !(|(retry_ready & retry_older_q[i]));
+      if (retry_oldest[i]) begin
+        retry_sel_slot_c = i[4:0];
+      end
+    end
+  end
+
+  assign retry_sel_valid = |retry_ready;
+  assign retry_sel_slot  = retry_sel_slot_c;
+  assign retry_sel_req   = retry_req_q[retry_sel_slot_c];
+  assign retry_sel_wslot = retry_wslot_q[retry_sel_slot_c];
+  assign retry_sel_wfull = retry_wfull_q[retry_sel_slot_c];
+
+  // CONTROL
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_valid_q    <= {DEPTH{1'b0}};
+      retry_inflight_q <= {DEPTH{1'b0}};
+      retry_ready_q    <= {DEPTH{1'b0}};
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        retry_older_q[i]     <= {DEPTH{1'b0}};
+        retry_hold_kind_q[i] <= SCTL_HOLD_NONE;
+        retry_hold_idx_q[i]  <= 6'd0;
+        retry_hold_gen_q[i]  <= 2'd0;
+        retry_gen_q[i]       <= 2'd0;
+      end
+    end else begin
+      retry_ready_q <= retry_valid_q & ~retry_inflight_q & ~retry_held;
+      if (retry_sel_take) begin
+        retry_inflight_q[retry_sel_slot_c] <= 1'b1;
+      end
+      if (retry_leave) begin
+        retry_valid_q[retry_leave_slot]    <= 1'b0;
+        retry_inflight_q[retry_leave_slot] <= 1'b0;
+      end
+      if (retry_squash) begin
+        retry_inflight_q[retry_squash_slot] <= 1'b0;
+      end
+      if (retry_push) begin
+        retry_valid_q[retry_push_slot]     <= 1'b1;
+        retry_inflight_q[retry_push_slot]  <= 1'b0;
+        retry_hold_kind_q[retry_push_slot] <= retry_push_hold_kind;
+        retry_hold_idx_q[retry_push_slot]  <= retry_push_hold_idx;
+        retry_hold_gen_q[retry_push_slot]  <= retry_push_hold_gen;
+      end
+      if (retry_push && retry_push_new) begin
+        for (j = 0; j < DEPTH; j = j + 1) begin
+          retry_older_q[j][retry_push_slot] <= 1'b0;
+        end
+        retry_older_q[retry_push_slot] <= retry_valid_q;
+        retry_gen_q[retry_push_slot]   <= retry_gen_q[retry_push_slot] + 2'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (retry_push && retry_push_new) begin
+      retry_req_q[retry_push_slot]   <= retry_push_req;
+      retry_wslot_q[retry_push_slot] <= retry_push_wslot;
+      retry_wfull_q[retry_push_slot] <= retry_push_wfull;
+    end
+  end
+
+  // LINE MATCH
+  // Every valid entry counts, in flight or not, so that a new request never
+  // passes an older one of the same line.
+  reg [DEPTH-1:0] retry_match_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_match_q <= {DEPTH{1'b0}};
+    end else begin
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        retry_match_q[i] <= retry_valid_q[i] &&
+            (retry_req_q[i][BSLC_REQ_TAG_LSB+:BSLC_TAG_W] == retry_cmp_tag_s6);
+      end
+    end
+  end
+
+  // YOUNGEST MATCH
+  wire [DEPTH-1:0] retry_match_live = retry_match_q & retry_valid_q;
+  reg  [      4:0] retry_match_slot_c;
+  always @* begin
+    retry_match_slot_c = 5'd0;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (retry_match_live[i]) begin
+        if (!(|(retry_match_live & ~retry_older_q[i] & ~(RETRY_ONE << i)))) begin
+          retry_match_slot_c = i[4:0];
+        end
+      end
+    end
+  end
+
+  assign retry_match_s7      = |retry_match_live;
+  assign retry_match_slot_s7 = retry_match_slot_c;
+  assign retry_match_gen_s7  = retry_gen_q[retry_match_slot_c];
+
+  // SQUASH TEST
+  // The older entry of the line was replayed first, and the RAW wait keeps
+  // the two at least three cycles apart, so by S7 it has either left or
+  // failed. While it is still present the younger replay is squashed, even
+  // when the older one is already in flight again behind it.
+  wire [4:0] retry_s7_hold_slot = retry_hold_idx_q[retry_s7_slot][4:0];
+  assign retry_s7_behind_waiting = (retry_hold_kind_q[retry_s7_slot] == SCTL_HOLD_ENTRY) &&
+      retry_valid_q[retry_s7_hold_slot] &&
+      (retry_gen_q[retry_s7_hold_slot] == retry_hold_gen_q[retry_s7_slot]);
+
+  // FREE PICK
+  reg [DEPTH-1:0] retry_free_vec;
+  reg [      4:0] retry_free_slot_c;
+  reg [      5:0] retry_count_c;
+  always @* begin
+    retry_free_vec = ~retry_valid_q;
+    if (retry_pick_excl_valid) begin
+      retry_free_vec[retry_pick_excl_slot] = 1'b0;
+    end
+    retry_free_slot_c = 5'd0;
+    retry_count_c     = 6'd0;
+    for (i = DEPTH - 1; i >= 0; i = i - 1) begin
+      if (retry_free_vec[i]) begin
+        retry_free_slot_c = i[4:0];
+      end
+      retry_count_c = retry_count_c + {5'd0, retry_valid_q[i]};
+    end
+  end
+
+  assign retry_free_slot = retry_free_slot_c;
+  assign retry_count     = retry_count_c;
+
+endmodule
