@@ -1,0 +1,1140 @@
+module tb_sdat;
+
+  localparam int SLICE = 1;
+  localparam int ROWS = `TB_SDAT_ROWS;
+  localparam int MSHRS = 64;
+  localparam int WBTS = 64;
+  localparam int LOCS = 16 * ROWS;
+  localparam int WD_LINES = 32;
+  localparam int DOP_DEPTH = 32;
+
+  // DATA-OP KINDS
+  localparam bit [2:0] RD_HIT = 3'd0;
+  localparam bit [2:0] WR_FULL = 3'd1;
+  localparam bit [2:0] WR_MERGE = 3'd2;
+  localparam bit [2:0] VICTIM_RD = 3'd3;
+  localparam bit [2:0] MSHR_LOAD = 3'd4;
+  localparam bit [2:0] WR_AROUND = 3'd5;
+  localparam bit [2:0] RD_ERR = 3'd6;
+
+  localparam bit [1:0] OKAY = 2'b00;
+  localparam bit [1:0] SLVERR = 2'b10;
+
+  // CLOCK AND RESET
+  logic clk = 0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  // DUT SIGNALS
+  logic xsl_req_valid;
+  logic [47:0] xsl_req;
+  logic [511:0] xsl_wdata;
+  logic [63:0] xsl_wmask;
+  logic [4:0] sdat_in_wslot;
+  logic sl_wd_credit;
+  logic sctl_dop_valid;
+  logic [2:0] sctl_dop_kind;
+  logic [13:0] sctl_dop_loc;
+  logic [4:0] sctl_dop_wslot;
+  logic [1:0] sctl_dop_port;
+  logic [6:0] sctl_dop_token;
+  logic [5:0] sctl_dop_mshr;
+  logic [31:0] sctl_dop_tag;
+  logic sctl_dop_dirty;
+  logic [3:0] sctl_dop_part;
+  logic [1:0] sctl_dop_resp;
+  logic sdat_dop_credit;
+  logic sctl_fetch_valid;
+  logic [5:0] sctl_fetch_mshr;
+  logic [31:0] sctl_fetch_tag;
+  logic [13:0] sctl_fetch_loc;
+  logic sctl_fetch_install;
+  logic sctl_fetch_fwd;
+  logic [1:0] sctl_fetch_port;
+  logic [6:0] sctl_fetch_token;
+  logic sctl_fetch_merge;
+  logic [3:0] sctl_fetch_part;
+  logic sdat_mshr_done;
+  logic [5:0] sdat_mshr_done_idx;
+  logic [1:0] sdat_mshr_done_resp;
+  logic sdat_wbt_credit;
+  logic [WBTS-1:0] sdat_wbt_valid;
+  logic [WBTS*32-1:0] sdat_wbt_tag;
+  logic sdat_poison_add;
+  logic [31:0] sdat_poison_tag;
+  logic sl_rsp_valid;
+  logic [10:0] sl_rsp_meta;
+  logic [511:0] sl_rsp_data;
+  logic sl_rsp_ready;
+  logic sl_ack_valid;
+  logic [10:0] sl_ack_meta;
+  logic ev_ecc_valid;
+  logic ev_ecc_uncorr;
+  logic [1:0] ev_ecc_array;
+  logic [15:0] ev_ecc_loc;
+  logic ev_ecc_line_valid;
+  logic [33:0] ev_ecc_line;
+  logic [7:0] ev_ecc_syndrome;
+  logic ev_wb_err;
+  logic ev_fill_loss;
+  logic awvalid, awready, awlock, wvalid, wready, wlast, bvalid, bready;
+  logic arvalid, arready, arlock, rvalid, rready, rlast;
+  logic [7:0] awid, awlen, arid, arlen, bid, rid;
+  logic [39:0] awaddr, araddr;
+  logic [2:0] awsize, arsize, awprot, arprot;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic [3:0] awcache, arcache, awqos, arqos;
+  logic [255:0] wdata, rdata;
+  logic [31:0] wstrb;
+
+  bslc_sdat #(
+      .SLICE(SLICE),
+      .ROWS (ROWS),
+      .MSHRS(MSHRS),
+      .WBTS (WBTS)
+  ) u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .xsl_req_valid         (xsl_req_valid),
+      .xsl_req               (xsl_req),
+      .xsl_wdata             (xsl_wdata),
+      .xsl_wmask             (xsl_wmask),
+      .sdat_in_wslot         (sdat_in_wslot),
+      .sl_wd_credit          (sl_wd_credit),
+      .sctl_dop_valid        (sctl_dop_valid),
+      .sctl_dop_kind         (sctl_dop_kind),
+      .sctl_dop_loc          (sctl_dop_loc),
+      .sctl_dop_wslot        (sctl_dop_wslot),
+      .sctl_dop_port         (sctl_dop_port),
+      .sctl_dop_token        (sctl_dop_token),
+      .sctl_dop_mshr         (sctl_dop_mshr),
+      .sctl_dop_tag          (sctl_dop_tag),
+      .sctl_dop_dirty        (sctl_dop_dirty),
+      .sctl_dop_part         (sctl_dop_part),
+      .sctl_dop_resp         (sctl_dop_resp),
+      .sdat_dop_credit       (sdat_dop_credit),
+      .sctl_fetch_valid      (sctl_fetch_valid),
+      .sctl_fetch_mshr       (sctl_fetch_mshr),
+      .sctl_fetch_tag        (sctl_fetch_tag),
+      .sctl_fetch_loc        (sctl_fetch_loc),
+      .sctl_fetch_install    (sctl_fetch_install),
+      .sctl_fetch_fwd        (sctl_fetch_fwd),
+      .sctl_fetch_port       (sctl_fetch_port),
+      .sctl_fetch_token      (sctl_fetch_token),
+      .sctl_fetch_merge      (sctl_fetch_merge),
+      .sctl_fetch_part       (sctl_fetch_part),
+      .sdat_mshr_done        (sdat_mshr_done),
+      .sdat_mshr_done_idx    (sdat_mshr_done_idx),
+      .sdat_mshr_done_resp   (sdat_mshr_done_resp),
+      .sdat_wbt_credit       (sdat_wbt_credit),
+      .sdat_wbt_valid        (sdat_wbt_valid),
+      .sdat_wbt_tag          (sdat_wbt_tag),
+      .sdat_poison_add       (sdat_poison_add),
+      .sdat_poison_tag       (sdat_poison_tag),
+      .sl_rsp_valid          (sl_rsp_valid),
+      .sl_rsp_meta           (sl_rsp_meta),
+      .sl_rsp_data           (sl_rsp_data),
+      .sl_rsp_ready          (sl_rsp_ready),
+      .sl_ack_valid          (sl_ack_valid),
+      .sl_ack_meta           (sl_ack_meta),
+      .sdat_ev_ecc_valid     (ev_ecc_valid),
+      .sdat_ev_ecc_uncorr    (ev_ecc_uncorr),
+      .sdat_ev_ecc_array     (ev_ecc_array),
+      .sdat_ev_ecc_loc       (ev_ecc_loc),
+      .sdat_ev_ecc_line_valid(ev_ecc_line_valid),
+      .sdat_ev_ecc_line      (ev_ecc_line),
+      .sdat_ev_ecc_syndrome  (ev_ecc_syndrome),
+      .sdat_ev_wb_err        (ev_wb_err),
+      .sdat_ev_fill_loss     (ev_fill_loss),
+      .sl_m_awvalid          (awvalid),
+      .sl_m_awready          (awready),
+      .sl_m_awid             (awid),
+      .sl_m_awaddr           (awaddr),
+      .sl_m_awlen            (awlen),
+      .sl_m_awsize           (awsize),
+      .sl_m_awburst          (awburst),
+      .sl_m_awlock           (awlock),
+      .sl_m_awcache          (awcache),
+      .sl_m_awprot           (awprot),
+      .sl_m_awqos            (awqos),
+      .sl_m_wvalid           (wvalid),
+      .sl_m_wready           (wready),
+      .sl_m_wdata            (wdata),
+      .sl_m_wstrb            (wstrb),
+      .sl_m_wlast            (wlast),
+      .sl_m_bvalid           (bvalid),
+      .sl_m_bready           (bready),
+      .sl_m_bid              (bid),
+      .sl_m_bresp            (bresp),
+      .sl_m_arvalid          (arvalid),
+      .sl_m_arready          (arready),
+      .sl_m_arid             (arid),
+      .sl_m_araddr           (araddr),
+      .sl_m_arlen            (arlen),
+      .sl_m_arsize           (arsize),
+      .sl_m_arburst          (arburst),
+      .sl_m_arlock           (arlock),
+      .sl_m_arcache          (arcache),
+      .sl_m_arprot           (arprot),
+      .sl_m_arqos            (arqos),
+      .sl_m_rvalid           (rvalid),
+      .sl_m_rready           (rready),
+      .sl_m_rid              (rid),
+      .sl_m_rdata            (rdata),
+      .sl_m_rresp            (rresp),
+      .sl_m_rlast            (rlast)
+  );
+
+  tb_sdat_mem #(
+      .SLICE(SLICE)
+  ) u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(awvalid),
+      .awready(awready),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (awsize),
+      .awburst(awburst),
+      .wvalid (wvalid),
+      .wready (wready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wlast  (wlast),
+      .bvalid (bvalid),
+      .bready (bready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .arvalid(arvalid),
+      .arready(arready),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (arsize),
+      .arburst(arburst),
+      .rvalid (rvalid),
+      .rready (rready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast)
+  );
+
+  // REFERENCE STATE
+  localparam int NLINES = 96;
+  int loc_pool = 48;
+  int loc_map[48];  // locations used by random traffic, spread over the array
+  bit [31:0] line_tag[NLINES];
+  bit [511:0] golden[NLINES];
+  bit [7:0] gpoison[NLINES];  // words stored as uncorrectable
+  bit lost[NLINES];
+  int where[NLINES];
+  bit line_mshr[NLINES];
+  bit loc_valid[LOCS];
+  int loc_line[LOCS];
+  bit loc_dirty[LOCS];
+  bit loc_mshr[LOCS];
+  int force_loc = -1;
+  bit flipped[LOCS];  // a single-bit error is stored there
+
+  bit m_busy[MSHRS];
+  int m_line[MSHRS];
+  int m_loc[MSHRS];
+  bit m_install[MSHRS];
+  bit [1:0] m_exp[MSHRS];
+
+  bit id_busy[512];
+  bit id_is_rsp[512];
+  bit [511:0] id_data[512];
+  bit [1:0] id_resp[512];
+  bit id_check[512];
+
+  int exp_poison[bit [31:0]];
+  int dop_credits = DOP_DEPTH;
+  int wd_credits = WD_LINES;
+  int wbt_credits = WBTS - 1;
+  int rsp_ready_pct = 100;
+  longint cyc;
+  int n_rsp, n_ack, n_done, n_poison, ev_corr, ev_uncorr, n_wb_err, n_fill_loss;
+  int n_retired;
+  int last_ev_loc;
+  bit [33:0] last_ev_line;
+  int errors;
+  string test_name;
+  string run_name;
+
+  function automatic bit [33:0] la_of(bit [31:0] tag);
+    bit [1:0] f = SLICE[1:0];
+    for (int i = 0; i < 16; i++) f ^= tag[2*i+:2];
+    return {tag, f};
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $error("%s", msg);
+  endtask
+
+  // FILL COMPLETION SEEN BY THE CONTROL SIDE
+  // The control side sees a fill complete one clock after the done pulse, at
+  // the same edge that makes a write-out tracker visible.
+  int release_m = -1;
+  bit release_fail;
+
+  task automatic release_mshr();
+    int m = release_m;
+    if (m < 0) return;
+    release_m = -1;
+    if (m_install[m]) begin
+      loc_mshr[m_loc[m]] = 0;
+      if (release_fail) begin
+        loc_valid[m_loc[m]] = 0;
+        where[m_line[m]] = -1;
+      end
+    end
+    line_mshr[m_line[m]] = 0;
+    m_busy[m] = 0;
+  endtask
+
+  // MONITOR, ONCE A CYCLE AT THE FALLING EDGE
+  task automatic monitor();
+    int id;
+    release_mshr();
+    if (sl_rsp_valid && sl_rsp_ready) begin
+      id = sl_rsp_meta[8:0];
+      n_rsp++;
+      if (!id_busy[id] || !id_is_rsp[id]) fail($sformatf("unexpected response id %0d", id));
+      else begin
+        if (sl_rsp_meta[10:9] != id_resp[id])
+          fail($sformatf(
+               "response id %0d resp %0d, expected %0d", id, sl_rsp_meta[10:9], id_resp[id]));
+        else if (id_check[id] && sl_rsp_data != id_data[id])
+          fail($sformatf("response id %0d data %h, expected %h", id, sl_rsp_data, id_data[id]));
+        id_busy[id] = 0;
+      end
+    end
+    if (sl_ack_valid) begin
+      id = sl_ack_meta[8:0];
+      n_ack++;
+      if (!id_busy[id] || id_is_rsp[id]) fail($sformatf("unexpected ack id %0d", id));
+      else begin
+        if (sl_ack_meta[10:9] != id_resp[id])
+          fail($sformatf("ack id %0d resp %0d, expected %0d", id, sl_ack_meta[10:9], id_resp[id]));
+        id_busy[id] = 0;
+      end
+    end
+    if (sdat_mshr_done) begin
+      int m = sdat_mshr_done_idx;
+      n_done++;
+      if (!m_busy[m]) fail($sformatf("done for idle MSHR %0d", m));
+      else begin
+        if (sdat_mshr_done_resp != m_exp[m])
+          fail($sformatf("MSHR %0d done resp %0d, expected %0d", m, sdat_mshr_done_resp, m_exp[m]));
+        release_m    = m;
+        release_fail = sdat_mshr_done_resp != OKAY;
+      end
+    end
+    if (sdat_poison_add) begin
+      n_poison++;
+      if (!exp_poison.exists(sdat_poison_tag) || exp_poison[sdat_poison_tag] == 0)
+        fail($sformatf("unexpected poison of tag %h", sdat_poison_tag));
+      else exp_poison[sdat_poison_tag]--;
+    end
+    if (sdat_dop_credit) begin
+      dop_credits++;
+      n_retired++;
+    end
+    if (sl_wd_credit) wd_credits++;
+    if (sdat_wbt_credit) wbt_credits++;
+    if (ev_ecc_valid) begin
+      if (ev_ecc_uncorr) ev_uncorr++;
+      else ev_corr++;
+      if (ev_ecc_array != 2'd1 || !ev_ecc_line_valid) fail("data-array event fields");
+      last_ev_loc  = ev_ecc_loc;
+      last_ev_line = ev_ecc_line;
+    end
+    if (u_dut.u_data_ram0.en && u_dut.u_data_ram0.we) flipped[u_dut.u_data_ram0.addr] = 0;
+    if (ev_wb_err) n_wb_err++;
+    if (ev_fill_loss) n_fill_loss++;
+    if (dop_credits > DOP_DEPTH || wd_credits > WD_LINES || wbt_credits > WBTS - 1)
+      fail("credit returned twice");
+  endtask
+
+  task automatic cycle();
+    @(negedge clk);
+    cyc++;
+    xsl_req_valid    = 0;
+    sctl_dop_valid   = 0;
+    sctl_fetch_valid = 0;
+    if (cyc > 400000)
+      $fatal(
+          1,
+          "watchdog: test %s did not finish, credits %0d %0d %0d, MSHR %0d",
+          test_name,
+          dop_credits,
+          wd_credits,
+          wbt_credits,
+          free_mshr()
+      );
+  endtask
+
+  // The monitor runs in its own process at the same edge as the sequence. Either
+  // order is safe, because a decision made on state one clock old only waits.
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      sl_rsp_ready = ($urandom_range(99) < rsp_ready_pct);
+      monitor();
+    end
+  end
+
+  task automatic idle(int n);
+    repeat (n) cycle();
+  endtask
+
+  // RESOURCES
+  function automatic bit line_locked(int l);
+    if (line_mshr[l]) return 1;
+    for (int t = 0; t < WBTS; t++)
+    if (sdat_wbt_valid[t] && sdat_wbt_tag[32*t+:32] == line_tag[l]) return 1;
+    return 0;
+  endfunction
+
+  function automatic int free_mshr();
+    for (int m = 0; m < MSHRS; m++) if (!m_busy[m]) return m;
+    return -1;
+  endfunction
+
+  function automatic int free_id();
+    int base = $urandom_range(511);
+    for (int k = 0; k < 512; k++) if (!id_busy[(base+k)%512]) return (base + k) % 512;
+    return -1;
+  endfunction
+
+  task automatic wait_res(int ndop, int nwd, int nwbt, bit mshr);
+    while (dop_credits < ndop || wd_credits < nwd || wbt_credits < nwbt ||
+           (mshr && free_mshr() < 0) || free_id() < 0)
+      cycle();
+  endtask
+
+  function automatic int take_id(bit is_rsp, bit [511:0] data, bit [1:0] resp, bit check);
+    int id = free_id();
+    id_busy[id]   = 1;
+    id_is_rsp[id] = is_rsp;
+    id_data[id]   = data;
+    id_resp[id]   = resp;
+    id_check[id]  = check;
+    return id;
+  endfunction
+
+  function automatic int take_id_port(int port, bit is_rsp, bit [1:0] resp);
+    int id;
+    for (id = port; id < 512; id += 4) if (!id_busy[id]) break;
+    id_busy[id]   = 1;
+    id_is_rsp[id] = is_rsp;
+    id_data[id]   = 0;
+    id_resp[id]   = resp;
+    id_check[id]  = 0;
+    return id;
+  endfunction
+
+  function automatic int pick_loc();
+    if (force_loc >= 0) return loc_mshr[force_loc] ? -1 : force_loc;
+    for (int k = 0; k < 8; k++) begin
+      int l = loc_map[$urandom_range(loc_pool-1)];
+      if (!loc_mshr[l]) return l;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit [511:0] merge(bit [511:0] old, bit [511:0] data, bit [63:0] mask);
+    for (int i = 0; i < 64; i++) if (mask[i]) old[8*i+:8] = data[8*i+:8];
+    return old;
+  endfunction
+
+  // DRIVERS
+  task automatic drive_dop(bit [2:0] kind, int loc, int wslot, int id, int mshr, bit [31:0] tag,
+                           bit dirty, bit [1:0] resp);
+    sctl_dop_valid = 1;
+    sctl_dop_kind  = kind;
+    sctl_dop_loc   = loc;
+    sctl_dop_wslot = wslot;
+    sctl_dop_port  = id[1:0];
+    sctl_dop_token = id[8:2];
+    sctl_dop_mshr  = mshr;
+    sctl_dop_tag   = tag;
+    sctl_dop_dirty = dirty;
+    sctl_dop_part  = 4'd3;
+    sctl_dop_resp  = resp;
+    dop_credits--;
+    if (kind == VICTIM_RD || kind == WR_AROUND) wbt_credits--;
+  endtask
+
+  task automatic drive_fetch(int m, int l, int loc, bit install, bit fwd, int id, bit merge_bytes,
+                             bit failing);
+    sctl_fetch_valid   = 1;
+    sctl_fetch_mshr    = m;
+    sctl_fetch_tag     = line_tag[l];
+    sctl_fetch_loc     = loc;
+    sctl_fetch_install = install;
+    sctl_fetch_fwd     = fwd;
+    sctl_fetch_port    = id[1:0];
+    sctl_fetch_token   = id[8:2];
+    sctl_fetch_merge   = merge_bytes;
+    sctl_fetch_part    = 4'd3;
+    m_busy[m]          = 1;
+    m_line[m]          = l;
+    m_loc[m]           = loc;
+    m_install[m]       = install;
+    m_exp[m]           = failing ? SLVERR : OKAY;
+    line_mshr[l]       = 1;
+    if (install) loc_mshr[loc] = 1;
+    if (failing) u_mem.fail_rd[la_of(line_tag[l])]++;
+  endtask
+
+  task automatic stage_write(bit [511:0] data, bit [63:0] mask, output int slot);
+    while (wd_credits == 0) cycle();
+    xsl_req_valid = 1;
+    xsl_req = 48'd1;
+    xsl_wdata = data;
+    xsl_wmask = mask;
+    slot = sdat_in_wslot;
+    wd_credits--;
+    cycle();
+  endtask
+
+  // Evicts the line at a location. A dirty line with poisoned words is dropped.
+  task automatic drive_victim(int loc, bit fail_wb);
+    int v = loc_line[loc];
+    if (loc_dirty[loc]) begin
+      drive_dop(VICTIM_RD, loc, 0, 0, 0, line_tag[v], 1, OKAY);
+      if (gpoison[v] != 0) begin
+        exp_poison[line_tag[v]]++;
+        lost[v] = 1;
+      end else if (fail_wb) begin
+        u_mem.fail_wr[la_of(line_tag[v])]++;
+        exp_poison[line_tag[v]]++;
+        lost[v] = 1;
+      end
+    end
+    where[v] = -1;
+    loc_valid[loc] = 0;
+  endtask
+
+  // LINE OPERATIONS
+  task automatic op_read(int l, bit alloc, bit failing);
+    int loc, id, m;
+    while (line_locked(l)) cycle();
+    if (where[l] >= 0) begin
+      wait_res(1, 0, 0, 0);
+      loc = where[l];
+      if (gpoison[l] != 0) id = take_id(1, 0, SLVERR, 0);
+      else id = take_id(1, golden[l], OKAY, 1);
+      drive_dop(RD_HIT, loc, 0, id, 0, line_tag[l], loc_dirty[loc], OKAY);
+      cycle();
+    end else if (alloc) begin
+      wait_res(2, 0, 1, 1);
+      loc = pick_loc();
+      while (loc < 0) begin
+        cycle();
+        loc = pick_loc();
+      end
+      m  = free_mshr();
+      id = take_id(1, golden[l], failing ? SLVERR : OKAY, !failing);
+      if (loc_valid[loc]) drive_victim(loc, 0);
+      drive_fetch(m, l, loc, 1, 1, id, 0, failing);
+      loc_valid[loc] = 1;
+      loc_line[loc]  = l;
+      loc_dirty[loc] = 0;
+      where[l]       = loc;
+      gpoison[l]     = 0;
+      cycle();
+    end else begin
+      wait_res(0, 0, 0, 1);
+      m  = free_mshr();
+      id = take_id(1, golden[l], failing ? SLVERR : OKAY, !failing);
+      drive_fetch(m, l, 0, 0, 1, id, 0, failing);
+      cycle();
+    end
+  endtask
+
+  task automatic op_write(int l, bit [511:0] data, bit [63:0] mask, bit alloc, bit failing);
+    int loc, id, m, slot;
+    bit [1:0] resp;
+    while (line_locked(l)) cycle();
+    wait_res(2, 1, 1, 1);
+    stage_write(data, mask, slot);
+    if (where[l] >= 0) begin
+      loc  = where[l];
+      resp = OKAY;
+      for (int w = 0; w < 8; w++) begin
+        if (gpoison[l][w] && mask[8*w+:8] != 8'hFF && mask[8*w+:8] != 8'h00) resp = SLVERR;
+        if (mask[8*w+:8] == 8'hFF) gpoison[l][w] = 0;
+      end
+      id = take_id(0, 0, resp, 0);
+      drive_dop(&mask ? WR_FULL : WR_MERGE, loc, slot, id, 0, line_tag[l], loc_dirty[loc], OKAY);
+      loc_dirty[loc] = 1;
+      golden[l] = merge(golden[l], data, mask);
+      cycle();
+    end else if (alloc) begin
+      loc = pick_loc();
+      while (loc < 0) begin
+        cycle();
+        loc = pick_loc();
+      end
+      if (loc_valid[loc] && loc_dirty[loc]) begin
+        drive_victim(loc, 0);
+        cycle();
+      end else if (loc_valid[loc]) begin
+        drive_victim(loc, 0);
+      end
+      id = take_id(0, 0, OKAY, 0);
+      if (&mask) begin
+        drive_dop(WR_FULL, loc, slot, id, 0, line_tag[l], 0, OKAY);
+      end else begin
+        m = free_mshr();
+        drive_dop(MSHR_LOAD, loc, slot, id, m, line_tag[l], 0, OKAY);
+        drive_fetch(m, l, loc, 1, 0, 0, 1, failing);
+      end
+      flipped[loc]   = 0;
+      loc_valid[loc] = 1;
+      loc_line[loc]  = l;
+      loc_dirty[loc] = 1;
+      where[l]       = loc;
+      gpoison[l]     = 0;
+      golden[l]      = merge(golden[l], data, mask);
+      if (failing && !(&mask)) begin
+        loc_dirty[loc] = 0;
+      end
+      cycle();
+    end else begin
+      id = take_id(0, 0, failing ? SLVERR : OKAY, 0);
+      drive_dop(WR_AROUND, 0, slot, id, 0, line_tag[l], 0, OKAY);
+      golden[l] = merge(golden[l], data, mask);
+      if (failing) begin
+        u_mem.fail_wr[la_of(line_tag[l])]++;
+        exp_poison[line_tag[l]]++;
+        lost[l] = 1;
+      end
+      cycle();
+    end
+  endtask
+
+  task automatic op_rderr(int l);
+    int id;
+    wait_res(1, 0, 0, 0);
+    id = take_id(1, 0, SLVERR, 0);
+    drive_dop(RD_ERR, 0, 0, id, 0, line_tag[l], 0, SLVERR);
+    cycle();
+  endtask
+
+  task automatic op_evict(int loc, bit fail_wb);
+    if (!loc_valid[loc] || loc_mshr[loc]) return;
+    wait_res(1, 0, 1, 0);
+    if (!loc_valid[loc] || loc_mshr[loc]) return;
+    drive_victim(loc, fail_wb);
+    cycle();
+  endtask
+
+  // ERROR INJECTION INTO THE STORED LINE
+  task automatic flip(int loc, int word, int bit_index);
+    int beat = word / 4;
+    int pos = bit_index < 64 ? 64 * (word % 4) + bit_index : 256 + 8 * (word % 4) + bit_index - 64;
+    if (beat == 0) u_dut.u_data_ram0.mem[loc][pos] = ~u_dut.u_data_ram0.mem[loc][pos];
+    else u_dut.u_data_ram1.mem[loc][pos] = ~u_dut.u_data_ram1.mem[loc][pos];
+  endtask
+
+  function automatic bit [575:0] stored(int loc);
+    return {u_dut.u_data_ram1.mem[loc], u_dut.u_data_ram0.mem[loc]};
+  endfunction
+
+  // DRAIN AND FINAL CHECK
+  function automatic bit busy();
+    for (int i = 0; i < 512; i++) if (id_busy[i]) return 1;
+    for (int m = 0; m < MSHRS; m++) if (m_busy[m]) return 1;
+    if (sdat_wbt_valid != 0) return 1;
+    if (dop_credits != DOP_DEPTH || wd_credits != WD_LINES || wbt_credits != WBTS - 1) return 1;
+    return !u_mem.idle();
+  endfunction
+
+  task automatic drain();
+    int n = 0;
+    rsp_ready_pct = 100;
+    while (busy()) begin
+      cycle();
+      if (++n > 20000) begin
+        fail("drain did not finish");
+        return;
+      end
+    end
+    idle(4);
+  endtask
+
+  task automatic final_check();
+    drain();
+    for (int loc = 0; loc < LOCS; loc++) if (loc_valid[loc]) op_read(loc_line[loc], 1, 0);
+    drain();
+    for (int loc = 0; loc < LOCS; loc++) if (loc_valid[loc] && loc_dirty[loc]) op_evict(loc, 0);
+    drain();
+    for (int l = 0; l < NLINES; l++) begin
+      if (!lost[l] && u_mem.peek(la_of(line_tag[l])) != golden[l])
+        fail($sformatf(
+             "memory line %0d tag %h holds %h, expected %h",
+             l,
+             line_tag[l],
+             u_mem.peek(
+                 la_of(line_tag[l])
+             ),
+             golden[l]
+             ));
+    end
+    foreach (exp_poison[t]) if (exp_poison[t] != 0) fail($sformatf("poison of %h missing", t));
+  endtask
+
+  function automatic bit [63:0] rand_mask();
+    bit [63:0] m;
+    case ($urandom_range(
+        3
+    ))
+      0: m = '1;
+      1: m = {$urandom, $urandom};
+      2: for (int w = 0; w < 8; w++) m[8*w+:8] = $urandom_range(1) ? 8'hFF : 8'h00;
+      default: m = 64'hFF << (8 * $urandom_range(7));
+    endcase
+    if (m == 0) m = 64'h1;
+    return m;
+  endfunction
+
+  function automatic bit [511:0] rand_line();
+    bit [511:0] d;
+    for (int i = 0; i < 16; i++) d[32*i+:32] = $urandom;
+    return d;
+  endfunction
+
+  // RANDOM TRAFFIC
+  task automatic random_traffic(int ops, int fill_err_pct, int wb_err_pct, int sbe_pct,
+                                int dbe_pct);
+    for (int n = 0; n < ops; n++) begin
+      int l = $urandom_range(NLINES - 1);
+      int r = $urandom_range(99);
+      bit alloc = $urandom_range(99) < 85;
+      if (lost[l]) begin
+        op_rderr(l);
+        continue;
+      end
+      if (r < 40) op_read(l, alloc, where[l] < 0 && $urandom_range(99) < fill_err_pct);
+      else if (r < 80)
+        op_write(l, rand_line(), rand_mask(), alloc, where[l] < 0 && $urandom_range(99
+                 ) < (alloc ? fill_err_pct : wb_err_pct));
+      else if (r < 84) op_rderr(l);
+      else if (r < 92)
+        op_evict(loc_map[$urandom_range(loc_pool-1)], $urandom_range(99) < wb_err_pct);
+      else idle($urandom_range(3));
+      if ($urandom_range(99) < sbe_pct) begin
+        int loc = loc_map[$urandom_range(loc_pool-1)];
+        if (loc_valid[loc] && !loc_mshr[loc] && !flipped[loc]) begin
+          flip(loc, $urandom_range(7), $urandom_range(71));
+          flipped[loc] = 1;
+        end
+      end
+      // A double error goes only into a clean line, whose refetch restores it.
+      if ($urandom_range(99) < dbe_pct) begin
+        int loc = loc_map[$urandom_range(loc_pool-1)];
+        int word = $urandom_range(7);
+        if (loc_valid[loc] && !loc_dirty[loc] && !loc_mshr[loc] && !flipped[loc]) begin
+          flip(loc, word, $urandom_range(35));
+          flip(loc, word, 36 + $urandom_range(35));
+          flipped[loc] = 1;
+        end
+      end
+      if ($urandom_range(999) == 0) rsp_ready_pct = $urandom_range(100, 10);
+    end
+  endtask
+
+  // DIRECTED CASES
+  task automatic make_resident(int l, int loc, bit dirty);
+    force_loc = loc;
+    if (dirty) op_write(l, rand_line(), '1, 1, 0);
+    else op_read(l, 1, 0);
+    force_loc = -1;
+    drain();
+  endtask
+
+  // Back-to-back merges from two ports into one location behind a backed-up queue, then a read
+  task automatic test_op2();
+    int slot_a, slot_b, id;
+    bit [511:0] da = rand_line(), db = rand_line();
+    bit [63:0] ma = 64'h0000_FFFF_0000_00FF, mb = 64'h00FF_FF00_0000_F0F0;
+    for (int k = 0; k < 8; k++) make_resident(k, k, k % 2);
+    stage_write(da, ma, slot_a);
+    stage_write(db, mb, slot_b);
+    rsp_ready_pct = 0;
+    for (int k = 1; k < 8; k++) op_read(k, 1, 0);
+    id = take_id_port(1, 0, OKAY);
+    drive_dop(WR_MERGE, 0, slot_a, id, 0, line_tag[0], loc_dirty[0], OKAY);
+    golden[0] = merge(golden[0], da, ma);
+    loc_dirty[0] = 1;
+    cycle();
+    id = take_id_port(2, 0, OKAY);
+    drive_dop(WR_MERGE, 0, slot_b, id, 0, line_tag[0], 1, OKAY);
+    golden[0] = merge(golden[0], db, mb);
+    cycle();
+    op_read(0, 1, 0);
+    idle(20);
+    rsp_ready_pct = 100;
+    drain();
+
+    // Two full writes left in the write queue by the reads behind them, then reads of both
+    stage_write(da, '1, slot_a);
+    stage_write(db, '1, slot_b);
+    id = take_id(0, 0, OKAY, 0);
+    drive_dop(WR_FULL, 0, slot_a, id, 0, line_tag[0], 1, OKAY);
+    golden[0] = da;
+    cycle();
+    id = take_id(0, 0, OKAY, 0);
+    drive_dop(WR_FULL, 1, slot_b, id, 0, line_tag[1], loc_dirty[1], OKAY);
+    golden[1] = db;
+    loc_dirty[1] = 1;
+    cycle();
+    for (int k = 2; k < 6; k++) op_read(k, 1, 0);
+    op_read(1, 1, 0);
+    op_read(0, 1, 0);
+    drain();
+  endtask
+
+  // Dirty victim, then a refill of the victim into the same location
+  task automatic test_victim_refill();
+    u_mem.lat_min = 60;
+    u_mem.lat_max = 140;
+    for (int k = 0; k < 4; k++) begin
+      make_resident(10 + k, 5, 1);
+      force_loc = 5;
+      op_read(20 + k, 1, 0);
+      op_read(10 + k, 1, 0);
+      op_write(20 + k, rand_line(), rand_mask(), 1, 0);
+      op_read(10 + k, 1, 0);
+      force_loc = -1;
+    end
+    drain();
+
+    // A fill that returns while its victim read still waits behind blocked reads
+    make_resident(70, 20, 1);
+    for (int k = 71; k < 75; k++) make_resident(k, k - 50, 0);
+    u_mem.lat_min = 1;
+    u_mem.lat_max = 2;
+    rsp_ready_pct = 0;
+    for (int k = 0; k < 8; k++) op_read(71 + k % 4, 1, 0);
+    force_loc = 20;
+    op_write(75, rand_line(), 64'h0000_FF00_0000_00F0, 1, 0);
+    force_loc = -1;
+    idle(40);
+    rsp_ready_pct = 100;
+    drain();
+    u_mem.lat_min = 4;
+    u_mem.lat_max = 60;
+  endtask
+
+  // A failed fill whose merge buffer holds acknowledged bytes
+  task automatic test_fill_error();
+    int errout_before = u_mem.errout_count;
+    force_loc = 7;
+    op_write(30, rand_line(), 64'h0000_00FF_FF00_0F0F, 1, 1);
+    force_loc = -1;
+    drain();
+    if (u_mem.errout_count != errout_before + 1)
+      fail("failed fill did not write its merge bytes out");
+    if (loc_valid[7]) fail("failed fill left the location valid");
+    op_read(30, 0, 0);
+    op_read(31, 1, 1);
+    op_read(31, 0, 0);
+    drain();
+  endtask
+
+  // A double error in a clean line with a read, a full write and a partial write queued
+  task automatic test_clean_double();
+    int slot_f, slot_p, id;
+    int refetch_before = u_mem.refetch_count;
+    int unc_before = ev_uncorr;
+    bit [511:0] df = rand_line(), dp = rand_line();
+    bit [63:0] mp = 64'h0F0F_0000_FFFF_0000;
+    make_resident(40, 9, 0);
+    stage_write(df, '1, slot_f);
+    stage_write(dp, mp, slot_p);
+    flip(9, 5, 3);
+    flip(9, 5, 40);
+    id = take_id(1, golden[40], OKAY, 1);
+    drive_dop(RD_HIT, 9, 0, id, 0, line_tag[40], 0, OKAY);
+    cycle();
+    id = take_id(0, 0, OKAY, 0);
+    drive_dop(WR_FULL, 9, slot_f, id, 0, line_tag[40], 0, OKAY);
+    golden[40] = df;
+    cycle();
+    id = take_id(0, 0, OKAY, 0);
+    drive_dop(WR_MERGE, 9, slot_p, id, 0, line_tag[40], 1, OKAY);
+    golden[40]   = merge(golden[40], dp, mp);
+    loc_dirty[9] = 1;
+    cycle();
+    op_read(40, 1, 0);
+    drain();
+    if (u_mem.refetch_count != refetch_before + 1) fail("clean double error was not refetched");
+    if (ev_uncorr == unc_before) fail("clean double error was not logged");
+    if (last_ev_loc != 9 || last_ev_line != la_of(line_tag[40])) fail("event location or line");
+
+    // A refetch that fails answers the read with an error, and the next read refetches again
+    make_resident(41, 10, 0);
+    flip(10, 1, 9);
+    flip(10, 1, 33);
+    u_mem.fail_rd[la_of(line_tag[41])] = 1;
+    gpoison[41] = 8'h02;
+    op_read(41, 1, 0);
+    gpoison[41] = 0;
+    op_read(41, 1, 0);
+    drain();
+    if (u_mem.refetch_count != refetch_before + 3) fail("failed refetch was not retried");
+  endtask
+
+  // Double errors in a dirty line, met by reads, partial writes and the victim read
+  task automatic test_dirty_double();
+    int aw_before;
+    int credits_before;
+    make_resident(50, 11, 1);
+    flip(11, 2, 7);
+    flip(11, 2, 70);
+    gpoison[50] = 8'h04;
+    op_read(50, 1, 0);
+    op_write(50, rand_line(), 64'h0000_0000_000F_0000, 1, 0);
+    drain();
+    if (u_dut.u_data_ram0.mem[11][128+:64] != 64'd0) fail("poisoned word lost its pattern");
+    op_read(50, 1, 0);
+    op_write(50, rand_line(), 64'h0000_0000_00FF_0000, 1, 0);
+    op_read(50, 1, 0);
+    drain();
+    flip(11, 6, 1);
+    flip(11, 6, 2);
+    gpoison[50] = 8'h40;
+    aw_before   = u_mem.aw_count;
+    op_evict(11, 0);
+    drain();
+    if (u_mem.aw_count != aw_before) fail("a poisoned victim was written back");
+    if (!lost[50]) fail("poisoned victim not recorded");
+  endtask
+
+  // Single-bit errors corrected on the fly and written back
+  task automatic test_single();
+    bit [575:0] good;
+    int corr_before = ev_corr;
+    make_resident(60, 13, 1);
+    make_resident(61, 14, 0);
+    good = stored(13);
+    flip(13, 3, 17);
+    flip(13, 7, 66);
+    op_read(60, 1, 0);
+    drain();
+    if (stored(13) != good) fail("corrected line was not written back");
+    if (ev_corr == corr_before) fail("corrected error was not logged");
+    if (last_ev_loc != 13) fail("corrected event location");
+    good = stored(14);
+    flip(14, 0, 0);
+    op_write(61, rand_line(), 64'h00FF, 1, 0);
+    op_read(61, 1, 0);
+    force_loc = 14;
+    op_read(62, 1, 0);
+    force_loc = -1;
+    drain();
+  endtask
+
+  // RESET UNDER TRAFFIC
+  // Everything on chip is lost, so the reference restarts from what memory
+  // holds once the writes in flight are dropped with it.
+  task automatic reset_mid_traffic();
+    @(negedge clk);
+    rst_n = 1'b0;
+    xsl_req_valid = 0;
+    sctl_dop_valid = 0;
+    sctl_fetch_valid = 0;
+    repeat (3) @(negedge clk);
+    for (int l = 0; l < NLINES; l++) begin
+      golden[l] = u_mem.peek(la_of(line_tag[l]));
+      gpoison[l] = 0;
+      lost[l] = 0;
+      where[l] = -1;
+      line_mshr[l] = 0;
+    end
+    for (int loc = 0; loc < LOCS; loc++) begin
+      loc_valid[loc] = 0;
+      loc_dirty[loc] = 0;
+      loc_mshr[loc]  = 0;
+      flipped[loc]   = 0;
+    end
+    for (int m = 0; m < MSHRS; m++) m_busy[m] = 0;
+    for (int i = 0; i < 512; i++) id_busy[i] = 0;
+    exp_poison.delete();
+    u_mem.fail_rd.delete();
+    u_mem.fail_wr.delete();
+    release_m = -1;
+    dop_credits = DOP_DEPTH;
+    wd_credits = WD_LINES;
+    wbt_credits = WBTS - 1;
+    rst_n = 1'b1;
+    idle(3);
+  endtask
+
+  // THROUGHPUT
+  real fig_rd, fig_wr, fig_mrg, fig_mix, fig_rmix;
+
+  task automatic stream(int kind_sel, int ops, output real rate);
+    int slots[$];
+    bit [511:0] sdata[$];
+    int issued = 0, staged = 0, writes = 0;
+    longint c0;
+    int r0;
+    bit [63:0] m = kind_sel == 2 ? 64'h00FF_00FF_00FF_00FF : '1;
+    bit mix[] = new[ops];
+    foreach (mix[k]) mix[k] = $urandom_range(1);
+    for (int k = 0; k < ops; k++)
+      if (kind_sel == 1 || kind_sel == 2 || (kind_sel == 3 && k % 2 == 1) ||
+          (kind_sel == 4 && mix[k]))
+        writes++;
+    for (int k = 0; k < 32; k++) if (!loc_valid[k]) make_resident(k, k, 1);
+    drain();
+    c0 = cyc;
+    r0 = n_retired;
+    while (issued < ops) begin
+      bit want_wr = kind_sel == 1 || kind_sel == 2 || (kind_sel == 3 && (issued % 2 == 1)) ||
+          (kind_sel == 4 && mix[issued]);
+      if (staged < writes && wd_credits > 0 && slots.size() < 4) begin
+        bit [511:0] d = rand_line();
+        xsl_req_valid = 1;
+        xsl_req = 48'd1;
+        xsl_wdata = d;
+        xsl_wmask = m;
+        slots.push_back(sdat_in_wslot);
+        sdata.push_back(d);
+        wd_credits--;
+        staged++;
+      end
+      if (dop_credits > 0 && free_id() >= 0 && (!want_wr || slots.size() > 1 ||
+                                                 (slots.size() > 0 && staged == writes))) begin
+        int loc = issued % 32;
+        int l = loc_line[loc];
+        int id;
+        if (want_wr) begin
+          id = take_id(0, 0, OKAY, 0);
+          drive_dop(kind_sel == 2 ? WR_MERGE : WR_FULL, loc, slots.pop_front(), id, 0, line_tag[l],
+                    1, OKAY);
+          golden[l]  = merge(golden[l], sdata.pop_front(), m);
+          gpoison[l] = 0;
+        end else begin
+          id = take_id(1, golden[l], OKAY, 1);
+          drive_dop(RD_HIT, loc, 0, id, 0, line_tag[l], 1, OKAY);
+        end
+        issued++;
+      end
+      cycle();
+    end
+    while (n_retired - r0 < ops) cycle();
+    rate = real'(n_retired - r0) / real'(cyc - c0);
+    drain();
+  endtask
+
+  task automatic test_perf();
+    stream(0, 2000, fig_rd);
+    stream(1, 2000, fig_wr);
+    stream(2, 2000, fig_mrg);
+    stream(3, 2000, fig_mix);
+    stream(4, 2000, fig_rmix);
+    $display("FIGURE sdat_rd_hit_ops_per_cycle %0.3f", fig_rd);
+    $display("FIGURE sdat_wr_full_ops_per_cycle %0.3f", fig_wr);
+    $display("FIGURE sdat_wr_merge_ops_per_cycle %0.3f", fig_mrg);
+    $display("FIGURE sdat_rd_wr_alternate_ops_per_cycle %0.3f", fig_mix);
+    $display("FIGURE sdat_rd_wr_random_ops_per_cycle %0.3f", fig_rmix);
+    if (fig_rd < 0.95 || fig_wr < 0.95) fail("read or write stream below one op per cycle");
+    if (fig_mrg < 0.45) fail("merge stream below one op per two cycles");
+  endtask
+
+  // TEST SELECTION
+  initial begin
+    int seed;
+    int ops;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sdat_random";
+    if (!$value$plusargs("name=%s", run_name)) run_name = test_name;
+    if (!$value$plusargs("ops=%d", ops)) ops = 3000;
+    xsl_req_valid = 0;
+    xsl_req = 0;
+    xsl_wdata = 0;
+    xsl_wmask = 0;
+    sctl_dop_valid = 0;
+    sctl_dop_kind = 0;
+    sctl_dop_loc = 0;
+    sctl_dop_wslot = 0;
+    sctl_dop_port = 0;
+    sctl_dop_token = 0;
+    sctl_dop_mshr = 0;
+    sctl_dop_tag = 0;
+    sctl_dop_dirty = 0;
+    sctl_dop_part = 0;
+    sctl_dop_resp = 0;
+    sctl_fetch_valid = 0;
+    sctl_fetch_mshr = 0;
+    sctl_fetch_tag = 0;
+    sctl_fetch_loc = 0;
+    sctl_fetch_install = 0;
+    sctl_fetch_fwd = 0;
+    sctl_fetch_port = 0;
+    sctl_fetch_token = 0;
+    sctl_fetch_merge = 0;
+    sctl_fetch_part = 0;
+    sl_rsp_ready = 0;
+    for (int k = 0; k < loc_pool; k++) begin
+      loc_map[k] = k < loc_pool / 2 ? k : $urandom_range(LOCS - 1);
+      for (int j = 0; j < k; j++)
+      if (loc_map[j] == loc_map[k]) loc_map[k] = (loc_map[k] + 97) % LOCS;
+    end
+    for (int l = 0; l < NLINES; l++) begin
+      line_tag[l] = $urandom;
+      for (int k = 0; k < l; k++) if (line_tag[k] == line_tag[l]) line_tag[l] ^= 32'h1 << l % 32;
+      golden[l] = u_mem.init_line(la_of(line_tag[l]));
+      where[l]  = -1;
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1;
+    idle(5);
+    if (rready !== 1'b1 || bready !== 1'b1) fail("RREADY or BREADY low after reset");
+    case (test_name)
+      "sdat_random": random_traffic(ops, 0, 0, 0, 0);
+      "sdat_random_err": begin
+        u_mem.ar_ready_pct = 40;
+        u_mem.aw_ready_pct = 40;
+        u_mem.w_ready_pct = 40;
+        rsp_ready_pct = 60;
+        random_traffic(ops, 5, 5, 5, 2);
+      end
+      "sdat_reset": begin
+        u_mem.ar_ready_pct = 50;
+        rsp_ready_pct = 70;
+        random_traffic(ops / 2, 5, 5, 5, 2);
+        reset_mid_traffic();
+        random_traffic(ops / 2, 5, 5, 5, 2);
+      end
+      "sdat_op2": test_op2();
+      "sdat_victim_refill": test_victim_refill();
+      "sdat_fill_error": test_fill_error();
+      "sdat_clean_double": test_clean_double();
+      "sdat_dirty_double": test_dirty_double();
+      "sdat_single": test_single();
+      "sdat_perf": test_perf();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    final_check();
+    $display("responses %0d acks %0d fills %0d poison %0d corrected %0d uncorrectable %0d", n_rsp,
+             n_ack, n_done, n_poison, ev_corr, ev_uncorr);
+    $display("downstream reads %0d writes %0d refetches %0d write-outs %0d in %0d cycles",
+             u_mem.ar_count, u_mem.aw_count, u_mem.refetch_count, u_mem.errout_count, cyc);
+    errors += u_dut.u_sdat_chk.failures;
+    if (errors == 0) $display("TEST PASSED %s", run_name);
+    else $fatal(1, "TEST FAILED %s with %0d errors", run_name, errors);
+    $finish;
+  end
+
+endmodule

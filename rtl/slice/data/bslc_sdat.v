@@ -1,0 +1,932 @@
+// Data side of one slice, from the write-data buffer to the downstream master.
+module bslc_sdat #(
+    parameter SLICE = 0,
+    parameter ROWS  = 1024,
+    parameter MSHRS = 64,
+    parameter WBTS  = 64
+) (
+    input clk,
+    input rst_n,
+
+    // WRITE DATA FROM THE CROSSBAR
+    input          xsl_req_valid,
+    input  [ 47:0] xsl_req,
+    input  [511:0] xsl_wdata,
+    input  [ 63:0] xsl_wmask,
+    output [  4:0] sdat_in_wslot,
+    output         sl_wd_credit,
+
+    // COMMIT CHANNEL
+    input         sctl_dop_valid,
+    input  [ 2:0] sctl_dop_kind,
+    input  [13:0] sctl_dop_loc,
+    input  [ 4:0] sctl_dop_wslot,
+    input  [ 1:0] sctl_dop_port,
+    input  [ 6:0] sctl_dop_token,
+    input  [ 5:0] sctl_dop_mshr,
+    input  [31:0] sctl_dop_tag,
+    input         sctl_dop_dirty,
+    input  [ 3:0] sctl_dop_part,
+    input  [ 1:0] sctl_dop_resp,
+    output        sdat_dop_credit,
+
+    // FETCH CHANNEL
+    input         sctl_fetch_valid,
+    input  [ 5:0] sctl_fetch_mshr,
+    input  [31:0] sctl_fetch_tag,
+    input  [13:0] sctl_fetch_loc,
+    input         sctl_fetch_install,
+    input         sctl_fetch_fwd,
+    input  [ 1:0] sctl_fetch_port,
+    input  [ 6:0] sctl_fetch_token,
+    input         sctl_fetch_merge,
+    input  [ 3:0] sctl_fetch_part,
+    output        sdat_mshr_done,
+    output [ 5:0] sdat_mshr_done_idx,
+    output [ 1:0] sdat_mshr_done_resp,
+
+    // WRITEBACK TRACKERS AND POISON
+    output                 sdat_wbt_credit,
+    output [     WBTS-1:0] sdat_wbt_valid,
+    output [WBTS*32-1 : 0] sdat_wbt_tag,
+    output                 sdat_poison_add,
+    output [         31:0] sdat_poison_tag,
+
+    // RESPONSES
+    output         sl_rsp_valid,
+    output [ 10:0] sl_rsp_meta,
+    output [511:0] sl_rsp_data,
+    input          sl_rsp_ready,
+    output         sl_ack_valid,
+    output [ 10:0] sl_ack_meta,
+
+    // DATA-ARRAY EVENTS
+    output        sdat_ev_ecc_valid,
+    output        sdat_ev_ecc_uncorr,
+    output [ 1:0] sdat_ev_ecc_array,
+    output [15:0] sdat_ev_ecc_loc,
+    output        sdat_ev_ecc_line_valid,
+    output [33:0] sdat_ev_ecc_line,
+    output [ 7:0] sdat_ev_ecc_syndrome,
+    output        sdat_ev_wb_err,
+    output        sdat_ev_fill_loss,
+
+    // DOWNSTREAM MASTER
+    output         sl_m_awvalid,
+    input          sl_m_awready,
+    output [  7:0] sl_m_awid,
+    output [ 39:0] sl_m_awaddr,
+    output [  7:0] sl_m_awlen,
+    output [  2:0] sl_m_awsize,
+    output [  1:0] sl_m_awburst,
+    output         sl_m_awlock,
+    output [  3:0] sl_m_awcache,
+    output [  2:0] sl_m_awprot,
+    output [  3:0] sl_m_awqos,
+    output         sl_m_wvalid,
+    input          sl_m_wready,
+    output [255:0] sl_m_wdata,
+    output [ 31:0] sl_m_wstrb,
+    output         sl_m_wlast,
+    input          sl_m_bvalid,
+    output         sl_m_bready,
+    input  [  7:0] sl_m_bid,
+    input  [  1:0] sl_m_bresp,
+    output         sl_m_arvalid,
+    input          sl_m_arready,
+    output [  7:0] sl_m_arid,
+    output [ 39:0] sl_m_araddr,
+    output [  7:0] sl_m_arlen,
+    output [  2:0] sl_m_arsize,
+    output [  1:0] sl_m_arburst,
+    output         sl_m_arlock,
+    output [  3:0] sl_m_arcache,
+    output [  2:0] sl_m_arprot,
+    output [  3:0] sl_m_arqos,
+    input          sl_m_rvalid,
+    output         sl_m_rready,
+    input  [  7:0] sl_m_rid,
+    input  [255:0] sl_m_rdata,
+    input  [  1:0] sl_m_rresp,
+    input          sl_m_rlast
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "bslc_cfg.vh"
+  `include "bslc_axi.vh"
+  `include "bslc_req.vh"
+  `include "bslc_sdat_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam DEPTH = 16 * ROWS;
+  localparam LOC_W = $clog2(DEPTH);
+
+  // PIPE OP WORD
+  // A queue entry with its source and the resources it uses.
+  localparam PW_FWD = BSLC_DQ_W;
+  localparam PW_MERGE = BSLC_DQ_W + 1;
+  localparam PW_FILL = BSLC_DQ_W + 2;
+  localparam PW_REFILL = BSLC_DQ_W + 3;
+  localparam PW_WLOC = BSLC_DQ_W + 4;
+  localparam PW_RAMRD = BSLC_DQ_W + 5;
+  localparam PW_RSP = BSLC_DQ_W + 6;
+  localparam PW_WBE = BSLC_DQ_W + 7;
+  localparam PW_ACK = BSLC_DQ_W + 8;
+  localparam PW_WDB = BSLC_DQ_W + 9;
+  localparam PW_DOP = BSLC_DQ_W + 10;
+  localparam PW_W = BSLC_DQ_W + 11;
+
+  // REFETCH STATES
+  localparam [1:0] RF_IDLE = 2'd0;
+  localparam [1:0] RF_AR = 2'd1;
+  localparam [1:0] RF_WAIT = 2'd2;
+  localparam [1:0] RF_FILL = 2'd3;
+
+  integer i;
+
+  // READY REGISTER
+  reg ready_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= 1'b1;
+  end
+
+  assign sl_m_rready = ready_q;
+  assign sl_m_bready = ready_q;
+
+  // WRITE-DATA BUFFER
+  wire wdb_rd_en;
+  wire [4:0] wdb_rd_slot;
+  wire [575:0] wdb_rd_line;
+  wire wdb_free;
+  wire [4:0] wdb_free_slot;
+  wire xsl_write = xsl_req_valid && xsl_req[BSLC_REQ_OP_LSB+:BSLC_REQ_OP_W] == BSLC_OP_WRITE;
+
+  bslc_sdat_wdb #(
+      .LINES(BSLC_SLICE_WD_LINES),
+      .IDX_W(BSLC_SLICE_WD_IDX_W)
+  ) u_wdb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (xsl_write),
+      .in_data   (xsl_wdata),
+      .in_mask   (xsl_wmask),
+      .in_slot   (sdat_in_wslot),
+      .rd_en     (wdb_rd_en),
+      .rd_slot   (wdb_rd_slot),
+      .rd_line   (wdb_rd_line),
+      .free_valid(wdb_free),
+      .free_slot (wdb_free_slot),
+      .credit    (sl_wd_credit)
+  );
+
+  // WRITEBACK BUFFER
+  wire         trk_alloc = sctl_dop_valid &&
+                           (sctl_dop_kind == BSLC_DOP_VICTIM_RD ||
+                            sctl_dop_kind == BSLC_DOP_WR_AROUND);
+  wire [5:0] trk_alloc_idx;
+  wire [4:0] ent_free_count;
+  wire ent_valid;
+  wire ent_errout;
+  wire [5:0] ent_trk;
+  wire [31:0] ent_tag;
+  wire [511:0] ent_data;
+  wire [63:0] ent_mask;
+  wire eo_busy;
+  wire drop_valid;
+  wire [5:0] drop_trk;
+  wire ack3;
+  wire wb_ack_valid;
+  wire [1:0] wb_ack_port;
+  wire [6:0] wb_ack_token;
+  wire [1:0] wb_ack_resp;
+  wire b_wait;
+
+  bslc_sdat_wbuf #(
+      .SLICE  (SLICE),
+      .WBTS   (WBTS),
+      .ENTRIES(BSLC_WB_DATA_LINES)
+  ) u_wbuf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc_valid   (trk_alloc),
+      .alloc_tag     (sctl_dop_tag),
+      .alloc_around  (sctl_dop_kind == BSLC_DOP_WR_AROUND),
+      .alloc_port    (sctl_dop_port),
+      .alloc_token   (sctl_dop_token),
+      .alloc_trk     (trk_alloc_idx),
+      .wbt_valid     (sdat_wbt_valid),
+      .wbt_tag       (sdat_wbt_tag),
+      .credit        (sdat_wbt_credit),
+      .ent_free_count(ent_free_count),
+      .ent_valid     (ent_valid),
+      .ent_errout    (ent_errout),
+      .ent_trk       (ent_trk),
+      .ent_tag       (ent_tag),
+      .ent_data      (ent_data),
+      .ent_mask      (ent_mask),
+      .eo_busy       (eo_busy),
+      .drop_valid    (drop_valid),
+      .drop_trk      (drop_trk),
+      .ack_busy      (ack3),
+      .ack_valid     (wb_ack_valid),
+      .ack_port      (wb_ack_port),
+      .ack_token     (wb_ack_token),
+      .ack_resp      (wb_ack_resp),
+      .b_wait        (b_wait),
+      .poison_valid  (sdat_poison_add),
+      .poison_tag    (sdat_poison_tag),
+      .ev_wb_err     (sdat_ev_wb_err),
+      .ev_fill_loss  (sdat_ev_fill_loss),
+      .m_awvalid     (sl_m_awvalid),
+      .m_awready     (sl_m_awready),
+      .m_awid        (sl_m_awid),
+      .m_awaddr      (sl_m_awaddr),
+      .m_wvalid      (sl_m_wvalid),
+      .m_wready      (sl_m_wready),
+      .m_wdata       (sl_m_wdata),
+      .m_wstrb       (sl_m_wstrb),
+      .m_wlast       (sl_m_wlast),
+      .m_bvalid      (sl_m_bvalid && ready_q),
+      .m_bid         (sl_m_bid),
+      .m_bresp       (sl_m_bresp)
+  );
+
+  // DATA-OP QUEUE
+  wire [BSLC_DQ_W-1:0] dq_push_entry = {
+    trk_alloc_idx,
+    sctl_dop_resp,
+    sctl_dop_dirty,
+    sctl_dop_tag,
+    sctl_dop_mshr,
+    sctl_dop_token,
+    sctl_dop_port,
+    sctl_dop_wslot,
+    sctl_dop_loc,
+    sctl_dop_kind
+  };
+  wire dq_issue;
+  wire dq_retire;
+  wire dq_rewind;
+  wire dq_head_valid;
+  wire [BSLC_DQ_W-1:0] dq_head;
+  wire [6:0] dq_enq_count;
+  wire [6:0] dq_ret_count;
+
+  bslc_sdat_dopq #(
+      .DEPTH(BSLC_DOP_DEPTH),
+      .WIDTH(BSLC_DQ_W),
+      .CNT_W(BSLC_SDAT_CNT_W)
+  ) u_dopq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (sctl_dop_valid),
+      .push_entry(dq_push_entry),
+      .issue     (dq_issue),
+      .retire    (dq_retire),
+      .rewind    (dq_rewind),
+      .head_valid(dq_head_valid),
+      .head_entry(dq_head),
+      .enq_count (dq_enq_count),
+      .ret_count (dq_ret_count),
+      .credit    (sdat_dop_credit)
+  );
+
+  // FILLS
+  wire                 cand_valid;
+  wire [          5:0] cand_mshr;
+  wire [         13:0] cand_loc;
+  wire                 cand_fwd;
+  wire                 cand_merge;
+  wire [          1:0] cand_resp;
+  wire                 fill_issue;
+  wire                 fill_cancel_a;
+  wire [          5:0] fill_cancel_a_mshr;
+  wire                 fill_cancel_b;
+  wire [          5:0] fill_cancel_b_mshr;
+  wire                 fill_retire;
+  wire [          5:0] fill_retire_mshr;
+  wire [        511:0] fill_rd_line;
+  wire [        575:0] fill_rd_merge;
+  wire [BSLC_FR_W-1:0] fill_rd_record;
+  wire                 mload_valid;
+  wire [          5:0] mload_mshr;
+  wire [        575:0] mload_line;
+  wire                 rf_ar_valid;
+  wire                 rf_ar_accept;
+  wire                 rf_line_valid;
+  wire [        511:0] rf_line;
+  wire [          1:0] rf_resp;
+  reg  [         31:0] rf_tag_q;
+
+  bslc_sdat_fill #(
+      .SLICE(SLICE),
+      .MSHRS(MSHRS),
+      .LOC_W(BSLC_SDAT_LOC_W)
+  ) u_fill (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fetch_valid   (sctl_fetch_valid),
+      .fetch_mshr    (sctl_fetch_mshr),
+      .fetch_tag     (sctl_fetch_tag),
+      .fetch_loc     (sctl_fetch_loc),
+      .fetch_install (sctl_fetch_install),
+      .fetch_fwd     (sctl_fetch_fwd),
+      .fetch_port    (sctl_fetch_port),
+      .fetch_token   (sctl_fetch_token),
+      .fetch_merge   (sctl_fetch_merge),
+      .enq_count_next(dq_enq_count + {6'd0, sctl_dop_valid}),
+      .ret_count     (dq_ret_count),
+      .cand_valid    (cand_valid),
+      .cand_mshr     (cand_mshr),
+      .cand_loc      (cand_loc),
+      .cand_fwd      (cand_fwd),
+      .cand_merge    (cand_merge),
+      .cand_resp     (cand_resp),
+      .issue         (fill_issue),
+      .cancel_a_valid(fill_cancel_a),
+      .cancel_a_mshr (fill_cancel_a_mshr),
+      .cancel_b_valid(fill_cancel_b),
+      .cancel_b_mshr (fill_cancel_b_mshr),
+      .retire_valid  (fill_retire),
+      .retire_mshr   (fill_retire_mshr),
+      .rd_fill       (fill_rd_line),
+      .rd_merge      (fill_rd_merge),
+      .rd_record     (fill_rd_record),
+      .mload_valid   (mload_valid),
+      .mload_mshr    (mload_mshr),
+      .mload_line    (mload_line),
+      .rf_ar_valid   (rf_ar_valid),
+      .rf_tag        (rf_tag_q),
+      .rf_ar_accept  (rf_ar_accept),
+      .rf_line_valid (rf_line_valid),
+      .rf_line       (rf_line),
+      .rf_resp       (rf_resp),
+      .m_arvalid     (sl_m_arvalid),
+      .m_arready     (sl_m_arready),
+      .m_arid        (sl_m_arid),
+      .m_araddr      (sl_m_araddr),
+      .m_rvalid      (sl_m_rvalid && ready_q),
+      .m_rid         (sl_m_rid),
+      .m_rdata       (sl_m_rdata),
+      .m_rresp       (sl_m_rresp),
+      .m_rlast       (sl_m_rlast)
+  );
+
+  // PIPELINE REGISTERS
+  reg s1_valid_q;
+  reg [PW_W-1:0] s1_op_q;
+  reg s2_valid_q;
+  reg [PW_W-1:0] s2_op_q;
+  reg s3_valid_q;
+  reg [PW_W-1:0] s3_op_q;
+  reg s3_install_q;
+  reg s3_refetch_q;
+  reg [511:0] s3_old_q;
+  reg [575:0] s3_new_q;
+  reg [7:0] s3_single_q;
+  reg [7:0] s3_double_q;
+  reg [7:0] s3_syndrome_q;
+
+  // RESPONSE FIFO STATE
+  wire rsp_empty;
+  wire rsp_full;
+  wire [$clog2(BSLC_RSP_DEPTH+1)-1:0] rsp_count;
+  wire rsp_pop = sl_rsp_ready && !rsp_empty;
+  wire rsp3;
+
+  // REFETCH STATE
+  reg [1:0] rf_state_q;
+  reg [13:0] rf_loc_q;
+  reg force_q;
+
+  // ISSUE RESOURCES
+  // A blocked write response needs one clock without an acknowledge at stage 3.
+  // Issue holds back an acknowledging op only if the two ahead of it both
+  // acknowledge, since that is the only case without such a clock coming.
+  wire [2:0] rsp_pending = {2'd0, s1_valid_q && s1_op_q[PW_RSP]} +
+                           {2'd0, s2_valid_q && s2_op_q[PW_RSP]} + {2'd0, rsp3};
+  wire       rsp_room = ({1'b0, rsp_count} - {3'd0, rsp_pop} + {1'b0, rsp_pending} + 4'd1) <=
+                        BSLC_RSP_DEPTH[3:0];
+  wire [2:0] wbe_pending = {2'd0, s1_valid_q && s1_op_q[PW_WBE]} +
+                           {2'd0, s2_valid_q && s2_op_q[PW_WBE]} + {2'd0, ent_valid};
+  wire wbe_room = ent_free_count > {2'd0, wbe_pending};
+  wire       eo_in_pipe = (s1_valid_q && s1_op_q[PW_FILL] && s1_op_q[PW_WBE]) ||
+                          (s2_valid_q && s2_op_q[PW_FILL] && s2_op_q[PW_WBE]) ||
+                          (s3_valid_q && s3_op_q[PW_FILL] && s3_op_q[PW_WBE]);
+  wire ack_block = b_wait && s1_valid_q && s1_op_q[PW_ACK] && s2_valid_q && s2_op_q[PW_ACK];
+  wire we3;
+  reg s4_we_q;
+  reg [1:0] wq_valid_q;
+  reg [13:0] wq_loc_q[0:1];
+  reg [13:0] s4_loc_q;
+  wire port_full = wq_valid_q[1] && s4_we_q;
+
+  // DATA-OP HEAD DECODE
+  wire [2:0] hd_kind = dq_head[BSLC_DQ_KIND_LSB+:3];
+  wire [13:0] hd_loc = dq_head[BSLC_DQ_LOC_LSB+:14];
+  wire hd_rd = hd_kind == BSLC_DOP_RD_HIT;
+  wire hd_full = hd_kind == BSLC_DOP_WR_FULL;
+  wire hd_merge = hd_kind == BSLC_DOP_WR_MERGE;
+  wire hd_victim = hd_kind == BSLC_DOP_VICTIM_RD;
+  wire hd_mload = hd_kind == BSLC_DOP_MSHR_LOAD;
+  wire hd_around = hd_kind == BSLC_DOP_WR_AROUND;
+  wire hd_rderr = hd_kind == BSLC_DOP_RD_ERR;
+  wire hd_ramrd = hd_rd || hd_merge || hd_victim;
+  wire hd_wloc = hd_full || hd_merge;
+  wire hd_rsp = hd_rd || hd_rderr;
+  wire hd_wbe = hd_victim || hd_around;
+  wire hd_ack = hd_full || hd_merge || hd_mload;
+  wire hd_wdb = hd_full || hd_merge || hd_mload || hd_around;
+
+  // SAME-LOCATION INTERLOCK
+  // A correction write-back is known only from stage 4 on. The younger reads
+  // issued before that correct the line by themselves, and it still lands
+  // ahead of every younger write.
+  wire lock_s1 = s1_valid_q && s1_op_q[PW_WLOC] && s1_op_q[BSLC_DQ_LOC_LSB+:14] == hd_loc;
+  wire lock_s2 = s2_valid_q && s2_op_q[PW_WLOC] && s2_op_q[BSLC_DQ_LOC_LSB+:14] == hd_loc;
+  wire lock_s3 = s3_valid_q && s3_op_q[PW_WLOC] && s3_op_q[BSLC_DQ_LOC_LSB+:14] == hd_loc;
+  wire lock_s4 = s4_we_q && s4_loc_q == hd_loc;
+  wire lock_wq0 = wq_valid_q[0] && wq_loc_q[0] == hd_loc;
+  wire lock_wq1 = wq_valid_q[1] && wq_loc_q[1] == hd_loc;
+  wire lock_any = lock_s1 || lock_s2 || lock_s3 || lock_s4 || lock_wq0 || lock_wq1;
+
+  // ISSUE SELECT
+  wire hold = s3_refetch_q || rf_state_q != RF_IDLE;
+  wire cand_eo = cand_resp[1] && cand_merge;
+  wire       fill_ok = cand_valid && (!cand_fwd || rsp_room) &&
+                       (!cand_eo || (wbe_room && !eo_busy && !eo_in_pipe));
+  wire       dop_ok = dq_head_valid && (!hd_ramrd || (!port_full && !lock_any)) &&
+                      (!hd_rsp || rsp_room) && (!hd_wbe || wbe_room) && (!hd_ack || !ack_block);
+  wire refill_issue = rf_state_q == RF_FILL;
+
+  assign fill_issue = !hold && fill_ok;
+  assign dq_issue   = !hold && !fill_ok && dop_ok;
+
+  wire [BSLC_DQ_W-1:0] fill_entry;
+  assign fill_entry[BSLC_DQ_KIND_LSB+:3]  = 3'd0;
+  assign fill_entry[BSLC_DQ_LOC_LSB+:14]  = cand_loc;
+  assign fill_entry[BSLC_DQ_WSLOT_LSB+:5] = 5'd0;
+  assign fill_entry[BSLC_DQ_PORT_LSB+:2]  = 2'd0;
+  assign fill_entry[BSLC_DQ_TOKEN_LSB+:7] = 7'd0;
+  assign fill_entry[BSLC_DQ_MSHR_LSB+:6]  = cand_mshr;
+  assign fill_entry[BSLC_DQ_TAG_LSB+:32]  = 32'd0;
+  assign fill_entry[BSLC_DQ_DIRTY_BIT]    = 1'b0;
+  assign fill_entry[BSLC_DQ_RESP_LSB+:2]  = cand_resp;
+  assign fill_entry[BSLC_DQ_TRK_LSB+:6]   = 6'd0;
+
+  wire [BSLC_DQ_W-1:0] refill_entry;
+  assign refill_entry[BSLC_DQ_KIND_LSB+:3]  = 3'd0;
+  assign refill_entry[BSLC_DQ_LOC_LSB+:14]  = rf_loc_q;
+  assign refill_entry[BSLC_DQ_WSLOT_LSB+:5] = 5'd0;
+  assign refill_entry[BSLC_DQ_PORT_LSB+:2]  = 2'd0;
+  assign refill_entry[BSLC_DQ_TOKEN_LSB+:7] = 7'd0;
+  assign refill_entry[BSLC_DQ_MSHR_LSB+:6]  = 6'd0;
+  assign refill_entry[BSLC_DQ_TAG_LSB+:32]  = rf_tag_q;
+  assign refill_entry[BSLC_DQ_DIRTY_BIT]    = 1'b0;
+  assign refill_entry[BSLC_DQ_RESP_LSB+:2]  = 2'd0;
+  assign refill_entry[BSLC_DQ_TRK_LSB+:6]   = 6'd0;
+
+  wire [BSLC_DQ_W-1:0] dop_entry;
+  assign dop_entry[BSLC_DQ_DIRTY_BIT-1:0]           = dq_head[BSLC_DQ_DIRTY_BIT-1:0];
+  assign dop_entry[BSLC_DQ_DIRTY_BIT]               = dq_head[BSLC_DQ_DIRTY_BIT] || force_q;
+  assign dop_entry[BSLC_DQ_W-1:BSLC_DQ_DIRTY_BIT+1] = dq_head[BSLC_DQ_W-1:BSLC_DQ_DIRTY_BIT+1];
+
+  reg [PW_W-1:0] s0_op;
+  always @(*) begin
+    s0_op = {PW_W{1'b0}};
+    if (refill_issue) begin
+      s0_op[BSLC_DQ_W-1:0] = refill_entry;
+      s0_op[PW_REFILL]     = 1'b1;
+      s0_op[PW_WLOC]       = 1'b1;
+    end else if (fill_issue) begin
+      s0_op[BSLC_DQ_W-1:0] = fill_entry;
+      s0_op[PW_FILL]       = 1'b1;
+      s0_op[PW_FWD]        = cand_fwd;
+      s0_op[PW_MERGE]      = cand_merge;
+      s0_op[PW_WLOC]       = 1'b1;
+      s0_op[PW_RSP]        = cand_fwd;
+      s0_op[PW_WBE]        = cand_eo;
+    end else begin
+      s0_op[BSLC_DQ_W-1:0] = dop_entry;
+      s0_op[PW_DOP]        = 1'b1;
+      s0_op[PW_WLOC]       = hd_wloc;
+      s0_op[PW_RAMRD]      = hd_ramrd;
+      s0_op[PW_RSP]        = hd_rsp;
+      s0_op[PW_WBE]        = hd_wbe;
+      s0_op[PW_ACK]        = hd_ack;
+      s0_op[PW_WDB]        = hd_wdb;
+    end
+  end
+
+  wire s0_valid = refill_issue || fill_issue || dq_issue;
+
+  assign wdb_rd_en   = dq_issue && hd_wdb;
+  assign wdb_rd_slot = dq_head[BSLC_DQ_WSLOT_LSB+:5];
+
+  // SQUASH ON A CLEAN UNCORRECTABLE LINE
+  // The op stays in the queue and the younger ops behind it are dropped before
+  // they have any effect. The queue rewinds to it and it runs again once the
+  // refetched line is in place, so later ops on the line keep their order.
+  wire squash = s3_valid_q && s3_refetch_q;
+
+  assign dq_rewind          = squash;
+  assign fill_cancel_a      = squash && s1_valid_q && s1_op_q[PW_FILL];
+  assign fill_cancel_a_mshr = s1_op_q[BSLC_DQ_MSHR_LSB+:6];
+  assign fill_cancel_b      = squash && s2_valid_q && s2_op_q[PW_FILL];
+  assign fill_cancel_b_mshr = s2_op_q[BSLC_DQ_MSHR_LSB+:6];
+
+  // STAGES 1 AND 2
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s1_op_q    <= {PW_W{1'b0}};
+      s2_op_q    <= {PW_W{1'b0}};
+    end else begin
+      s1_valid_q <= s0_valid && !squash;
+      s2_valid_q <= s1_valid_q && !squash;
+      s1_op_q    <= s0_op;
+      s2_op_q    <= s1_op_q;
+    end
+  end
+
+  // DATA ARRAY
+  wire [    287:0] ram0_rdata;
+  wire [    287:0] ram1_rdata;
+  wire [    287:0] s3_col0;
+  wire [    287:0] s3_col1;
+  reg  [    287:0] s4_col0_q;
+  reg  [    287:0] s4_col1_q;
+  reg  [    287:0] wq_col0_q                                                       [0:1];
+  reg  [    287:0] wq_col1_q                                                       [0:1];
+  wire [     13:0] s3_loc = s3_op_q[BSLC_DQ_LOC_LSB+:14];
+
+  // ARRAY PORT
+  // Reads take the port first. A write from stage 4 that meets a read or an
+  // older queued write waits in a two-entry write queue and lands at a later
+  // clock without a read, so writes stay in order. Reads wait only while the
+  // queue is full and stage 4 holds another write.
+  wire             ram_read = dq_issue && hd_ramrd;
+  wire             wq_pop = !ram_read && wq_valid_q[0];
+  wire             wq_push = s4_we_q && (ram_read || wq_valid_q[0]);
+  wire             write_s4 = !ram_read && !wq_valid_q[0] && s4_we_q;
+  wire             ram_write = wq_pop || write_s4;
+  wire [     13:0] write_loc = wq_valid_q[0] ? wq_loc_q[0] : s4_loc_q;
+  wire [    287:0] write_col0 = wq_valid_q[0] ? wq_col0_q[0] : s4_col0_q;
+  wire [    287:0] write_col1 = wq_valid_q[0] ? wq_col1_q[0] : s4_col1_q;
+  wire [LOC_W-1:0] ram_addr = ram_write ? write_loc[LOC_W-1:0] : hd_loc[LOC_W-1:0];
+
+  bslc_ram_1rw #(
+      .WIDTH(BSLC_DATA_COL_W),
+      .DEPTH(DEPTH)
+  ) u_data_ram0 (
+      .clk  (clk),
+      .en   (ram_write || ram_read),
+      .we   (ram_write),
+      .addr (ram_addr),
+      .wdata(write_col0),
+      .rdata(ram0_rdata)
+  );
+
+  bslc_ram_1rw #(
+      .WIDTH(BSLC_DATA_COL_W),
+      .DEPTH(DEPTH)
+  ) u_data_ram1 (
+      .clk  (clk),
+      .en   (ram_write || ram_read),
+      .we   (ram_write),
+      .addr (ram_addr),
+      .wdata(write_col1),
+      .rdata(ram1_rdata)
+  );
+
+  // STAGE 2 CHECK AND SOURCE SELECT
+  wire [511:0] s2_corr;
+  wire [  7:0] s2_single_raw;
+  wire [  7:0] s2_double_raw;
+  wire [ 63:0] s2_syndrome_all;
+
+  bslc_sdat_ldec u_ldec (
+      .col0      (ram0_rdata),
+      .col1      (ram1_rdata),
+      .line      (s2_corr),
+      .err_single(s2_single_raw),
+      .err_double(s2_double_raw),
+      .syndrome  (s2_syndrome_all)
+  );
+
+  wire s2_ramrd = s2_op_q[PW_RAMRD];
+  wire [7:0] s2_single = s2_ramrd ? s2_single_raw : 8'd0;
+  wire [7:0] s2_double = s2_ramrd ? s2_double_raw : 8'd0;
+  wire [2:0] s2_kind = s2_op_q[BSLC_DQ_KIND_LSB+:3];
+  wire s2_fill = s2_op_q[PW_FILL];
+  wire         s2_refetch = s2_valid_q && s2_ramrd && !s2_op_q[BSLC_DQ_DIRTY_BIT] &&
+                            (s2_kind == BSLC_DOP_RD_HIT || s2_kind == BSLC_DOP_WR_MERGE) &&
+                            |s2_double;
+
+  reg [7:0] s2_syndrome;
+  always @(*) begin
+    s2_syndrome = 8'd0;
+    for (i = 7; i >= 0; i = i - 1) begin
+      if (s2_single[i]) s2_syndrome = s2_syndrome_all[8*i+:8];
+    end
+    for (i = 7; i >= 0; i = i - 1) begin
+      if (s2_double[i]) s2_syndrome = s2_syndrome_all[8*i+:8];
+    end
+  end
+
+  reg [511:0] s2_old;
+  reg [575:0] s2_new;
+  always @(*) begin
+    if (s2_op_q[PW_REFILL]) s2_old = rf_line;
+    else if (s2_fill) s2_old = fill_rd_line;
+    else s2_old = s2_corr;
+    if (s2_fill) s2_new = s2_op_q[PW_MERGE] ? fill_rd_merge : {64'd0, fill_rd_merge[511:0]};
+    else if (s2_kind == BSLC_DOP_WR_FULL && s2_op_q[PW_DOP])
+      s2_new = {64'hFFFF_FFFF_FFFF_FFFF, wdb_rd_line[511:0]};
+    else if (s2_op_q[PW_WDB]) s2_new = wdb_rd_line;
+    else s2_new = {64'd0, wdb_rd_line[511:0]};
+  end
+
+  reg [PW_W-1:0] s2_op_out;
+  always @(*) begin
+    s2_op_out = s2_op_q;
+    if (s2_fill) begin
+      s2_op_out[BSLC_DQ_TAG_LSB+:32]  = fill_rd_record[BSLC_FR_TAG_LSB+:32];
+      s2_op_out[BSLC_DQ_PORT_LSB+:2]  = fill_rd_record[BSLC_FR_PORT_LSB+:2];
+      s2_op_out[BSLC_DQ_TOKEN_LSB+:7] = fill_rd_record[BSLC_FR_TOKEN_LSB+:7];
+    end
+  end
+
+  // STAGE 3 REGISTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q    <= 1'b0;
+      s3_op_q       <= {PW_W{1'b0}};
+      s3_install_q  <= 1'b0;
+      s3_refetch_q  <= 1'b0;
+      s3_single_q   <= 8'd0;
+      s3_double_q   <= 8'd0;
+      s3_syndrome_q <= 8'd0;
+    end else begin
+      s3_valid_q    <= s2_valid_q && !squash;
+      s3_op_q       <= s2_op_out;
+      s3_install_q  <= s2_fill && fill_rd_record[BSLC_FR_INSTALL_BIT];
+      s3_refetch_q  <= s2_refetch && !squash;
+      s3_single_q   <= s2_single;
+      s3_double_q   <= s2_double;
+      s3_syndrome_q <= s2_syndrome;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_old_q <= s2_old;
+    s3_new_q <= s2_new;
+  end
+
+  // STAGE 3 DECODE
+  wire [  2:0] s3_kind = s3_op_q[BSLC_DQ_KIND_LSB+:3];
+  wire         s3_dop = s3_op_q[PW_DOP];
+  wire         s3_fill = s3_op_q[PW_FILL];
+  wire         s3_refill = s3_op_q[PW_REFILL];
+  wire         live3 = s3_valid_q && !s3_refetch_q;
+  wire         s3_rd = s3_dop && s3_kind == BSLC_DOP_RD_HIT;
+  wire         s3_full = s3_dop && s3_kind == BSLC_DOP_WR_FULL;
+  wire         s3_merge = s3_dop && s3_kind == BSLC_DOP_WR_MERGE;
+  wire         s3_victim = s3_dop && s3_kind == BSLC_DOP_VICTIM_RD;
+  wire         s3_mload = s3_dop && s3_kind == BSLC_DOP_MSHR_LOAD;
+  wire         s3_around = s3_dop && s3_kind == BSLC_DOP_WR_AROUND;
+  wire         s3_rderr = s3_dop && s3_kind == BSLC_DOP_RD_ERR;
+  wire [  1:0] s3_resp = s3_op_q[BSLC_DQ_RESP_LSB+:2];
+  wire         s3_fill_err = s3_fill && s3_resp[1];
+  wire         s3_single_any = |s3_single_q;
+  wire         s3_double_any = |s3_double_q;
+  wire [ 31:0] s3_tag = s3_op_q[BSLC_DQ_TAG_LSB+:32];
+  wire [  5:0] s3_mshr = s3_op_q[BSLC_DQ_MSHR_LSB+:6];
+  wire [ 63:0] s3_mask = s3_new_q[575:512];
+
+  // MERGE UNDER THE BYTE MASK
+  reg  [511:0] s3_line;
+  reg  [  7:0] s3_word_full;
+  reg  [  7:0] s3_word_any;
+  always @(*) begin
+    for (i = 0; i < 64; i = i + 1) begin
+      s3_line[8*i+:8] = s3_mask[i] ? s3_new_q[8*i+:8] : s3_old_q[8*i+:8];
+    end
+    for (i = 0; i < 8; i = i + 1) begin
+      s3_word_full[i] = &s3_mask[8*i+:8];
+      s3_word_any[i]  = |s3_mask[8*i+:8];
+    end
+  end
+
+  wire s3_rmw_bad = |(s3_double_q & s3_word_any & ~s3_word_full);
+  wire [7:0] s3_poison = s3_merge ? (s3_double_q & ~s3_word_full) :
+                         (s3_rd || s3_victim) ? s3_double_q : 8'd0;
+
+  // ARRAY WRITE
+  assign we3 = live3 && (s3_full || s3_merge || s3_refill ||
+                         (s3_fill && s3_install_q && !s3_fill_err) ||
+                         ((s3_rd || s3_victim) && s3_single_any));
+
+  bslc_sdat_lenc u_lenc (
+      .line  (s3_line),
+      .poison(s3_poison),
+      .col0  (s3_col0),
+      .col1  (s3_col1)
+  );
+
+  // STAGE 4 AND WRITE QUEUE
+  // The coded line is registered before the array, so the merge and encoder
+  // do not share a cycle with the wire to the macros. In the queue entry 0 is
+  // the oldest. A pop shifts entry 1 down, and a push fills the first free
+  // entry after the shift.
+  wire wq_keep1 = wq_valid_q[1] && !wq_pop;
+  wire wq_low_free = wq_pop ? !wq_valid_q[1] : !wq_valid_q[0];
+  wire [1:0] wq_load = {
+    wq_push && !wq_low_free, (wq_push && wq_low_free) || (wq_pop && wq_valid_q[1])
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_we_q     <= 1'b0;
+      s4_loc_q    <= 14'd0;
+      wq_valid_q  <= 2'b00;
+      wq_loc_q[0] <= 14'd0;
+      wq_loc_q[1] <= 14'd0;
+    end else begin
+      s4_we_q <= we3;
+      s4_loc_q <= s3_loc;
+      wq_valid_q[0] <= (wq_pop ? wq_valid_q[1] : wq_valid_q[0]) || wq_push;
+      wq_valid_q[1] <= wq_keep1 || (wq_push && !wq_low_free);
+      if (wq_load[0]) wq_loc_q[0] <= (wq_pop && wq_valid_q[1]) ? wq_loc_q[1] : s4_loc_q;
+      if (wq_load[1]) wq_loc_q[1] <= s4_loc_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    s4_col0_q <= s3_col0;
+    s4_col1_q <= s3_col1;
+    if (wq_load[0]) begin
+      wq_col0_q[0] <= (wq_pop && wq_valid_q[1]) ? wq_col0_q[1] : s4_col0_q;
+      wq_col1_q[0] <= (wq_pop && wq_valid_q[1]) ? wq_col1_q[1] : s4_col1_q;
+    end
+    if (wq_load[1]) begin
+      wq_col0_q[1] <= s4_col0_q;
+      wq_col1_q[1] <= s4_col1_q;
+    end
+  end
+
+  // RETIRE
+  assign dq_retire = live3 && s3_dop;
+  assign fill_retire = live3 && s3_fill;
+  assign fill_retire_mshr = s3_mshr;
+  assign wdb_free = live3 && s3_op_q[PW_WDB];
+  assign wdb_free_slot = s3_op_q[BSLC_DQ_WSLOT_LSB+:5];
+  assign mload_valid = live3 && s3_mload;
+  assign mload_mshr = s3_mshr;
+  assign mload_line = s3_new_q;
+
+  // WRITEBACK ENTRIES
+  assign ent_valid  = live3 && ((s3_victim && !s3_double_any) || s3_around ||
+                                (s3_fill_err && s3_op_q[PW_MERGE]));
+  assign ent_errout = s3_fill;
+  assign ent_trk = s3_op_q[BSLC_DQ_TRK_LSB+:6];
+  assign ent_tag = s3_tag;
+  assign ent_data = s3_victim ? s3_old_q : s3_new_q[511:0];
+  assign ent_mask = s3_victim ? {64{1'b1}} : s3_mask;
+  assign drop_valid = live3 && s3_victim && s3_double_any;
+  assign drop_trk = ent_trk;
+
+  // FILL COMPLETION
+  assign sdat_mshr_done = live3 && s3_fill;
+  assign sdat_mshr_done_idx = s3_mshr;
+  assign sdat_mshr_done_resp = s3_fill_err ? s3_resp : BSLC_RESP_OKAY;
+
+  // READ RESPONSES
+  reg [1:0] rsp3_resp;
+  always @(*) begin
+    if (s3_rderr) rsp3_resp = s3_resp;
+    else if (s3_fill) rsp3_resp = s3_fill_err ? s3_resp : BSLC_RESP_OKAY;
+    else rsp3_resp = s3_double_any ? BSLC_RESP_SLVERR : BSLC_RESP_OKAY;
+  end
+
+  assign rsp3 = live3 && s3_op_q[PW_RSP];
+
+  wire [BSLC_RSP_W-1:0] rsp3_meta;
+  assign rsp3_meta[BSLC_RSP_PORT_LSB+:2]  = s3_op_q[BSLC_DQ_PORT_LSB+:2];
+  assign rsp3_meta[BSLC_RSP_TOKEN_LSB+:7] = s3_op_q[BSLC_DQ_TOKEN_LSB+:7];
+  assign rsp3_meta[BSLC_RSP_RESP_LSB+:2]  = rsp3_resp;
+
+  wire [BSLC_RSP_W+511:0] rsp_head;
+
+  bslc_fifo #(
+      .WIDTH(BSLC_RSP_W + 512),
+      .DEPTH(BSLC_RSP_DEPTH)
+  ) u_rsp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (rsp3),
+      .push_data({rsp3_meta, s3_fill ? s3_line : s3_old_q}),
+      .pop      (rsp_pop),
+      .pop_data (rsp_head),
+      .empty    (rsp_empty),
+      .full     (rsp_full),
+      .count    (rsp_count)
+  );
+
+  assign sl_rsp_valid = !rsp_empty;
+  assign sl_rsp_meta = rsp_head[512+:BSLC_RSP_W];
+  assign sl_rsp_data = rsp_head[511:0];
+
+  // WRITE ACKNOWLEDGES
+  assign ack3 = live3 && s3_op_q[PW_ACK];
+
+  wire [1:0] ack3_resp = (s3_merge && s3_rmw_bad) ? BSLC_RESP_SLVERR : BSLC_RESP_OKAY;
+
+  assign sl_ack_valid = ack3 || wb_ack_valid;
+  assign sl_ack_meta[BSLC_ACK_PORT_LSB+:2] = ack3 ? s3_op_q[BSLC_DQ_PORT_LSB+:2] : wb_ack_port;
+  assign sl_ack_meta[BSLC_ACK_TOKEN_LSB+:7] = ack3 ? s3_op_q[BSLC_DQ_TOKEN_LSB+:7] : wb_ack_token;
+  assign sl_ack_meta[BSLC_ACK_RESP_LSB+:2] = ack3 ? ack3_resp : wb_ack_resp;
+
+  // ECC EVENTS
+  wire [33:0] s3_line_addr;
+  wire [39:0] s3_pa;
+
+  bslc_sdat_pa #(
+      .SLICE(SLICE)
+  ) u_event_pa (
+      .tag (s3_tag),
+      .addr(s3_pa),
+      .line(s3_line_addr)
+  );
+
+  assign sdat_ev_ecc_valid      = s3_valid_q && (s3_single_any || s3_double_any);
+  assign sdat_ev_ecc_uncorr     = s3_double_any;
+  assign sdat_ev_ecc_array      = BSLC_ARR_DATA;
+  assign sdat_ev_ecc_loc        = {2'b00, s3_loc};
+  assign sdat_ev_ecc_line_valid = 1'b1;
+  assign sdat_ev_ecc_line       = s3_line_addr;
+  assign sdat_ev_ecc_syndrome   = s3_syndrome_q;
+
+  // REFETCH OF A CLEAN LINE
+  assign rf_ar_valid            = rf_state_q == RF_AR;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rf_state_q <= RF_IDLE;
+      rf_tag_q   <= 32'd0;
+      rf_loc_q   <= {LOC_W{1'b0}};
+      force_q    <= 1'b0;
+    end else begin
+      case (rf_state_q)
+        RF_IDLE: begin
+          if (squash) begin
+            rf_state_q <= RF_AR;
+            rf_tag_q   <= s3_tag;
+            rf_loc_q   <= s3_loc;
+          end
+        end
+        RF_AR: begin
+          if (rf_ar_accept) rf_state_q <= RF_WAIT;
+        end
+        RF_WAIT: begin
+          if (rf_line_valid) begin
+            if (rf_resp[1]) begin
+              rf_state_q <= RF_IDLE;
+              force_q    <= 1'b1;
+            end else begin
+              rf_state_q <= RF_FILL;
+            end
+          end
+        end
+        default: begin
+          rf_state_q <= RF_IDLE;
+          force_q    <= 1'b1;
+        end
+      endcase
+      if (dq_issue) force_q <= 1'b0;
+    end
+  end
+
+  // FIXED DOWNSTREAM FIELDS
+  assign sl_m_awlen   = BSLC_SDAT_LEN;
+  assign sl_m_awsize  = BSLC_SDAT_SIZE;
+  assign sl_m_awburst = BSLC_BURST_INCR;
+  assign sl_m_awlock  = 1'b0;
+  assign sl_m_awcache = BSLC_SDAT_CACHE;
+  assign sl_m_awprot  = 3'd0;
+  assign sl_m_awqos   = 4'd0;
+  assign sl_m_arlen   = BSLC_SDAT_LEN;
+  assign sl_m_arsize  = BSLC_SDAT_SIZE;
+  assign sl_m_arburst = BSLC_BURST_INCR;
+  assign sl_m_arlock  = 1'b0;
+  assign sl_m_arcache = BSLC_SDAT_CACHE;
+  assign sl_m_arprot  = 3'd0;
+  assign sl_m_arqos   = 4'd0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_ok = &{1'b0, xsl_req, sctl_dop_part, sctl_fetch_part, s3_pa, rf_resp[0], rsp_full};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

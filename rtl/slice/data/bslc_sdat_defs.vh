@@ -1,0 +1,52 @@
+// Slice data side constants, included inside module bodies.
+
+// DATA-OP KINDS ON THE COMMIT CHANNEL
+localparam [2:0] BSLC_DOP_RD_HIT    = 3'd0;
+localparam [2:0] BSLC_DOP_WR_FULL   = 3'd1;
+localparam [2:0] BSLC_DOP_WR_MERGE  = 3'd2;
+localparam [2:0] BSLC_DOP_VICTIM_RD = 3'd3;
+localparam [2:0] BSLC_DOP_MSHR_LOAD = 3'd4;
+localparam [2:0] BSLC_DOP_WR_AROUND = 3'd5;
+localparam [2:0] BSLC_DOP_RD_ERR    = 3'd6;
+localparam BSLC_DOP_KIND_W = 3;
+
+// COMMIT CHANNEL FIELD WIDTHS
+localparam BSLC_SDAT_LOC_W   = 14;
+localparam BSLC_SDAT_MSHR_W  = 6;
+localparam BSLC_SDAT_TRK_W   = 6;
+localparam BSLC_SDAT_ENT_W   = 4;   // writeback line-data entry index
+localparam BSLC_SDAT_CNT_W   = 7;   // data-op sequence counters
+
+// DATA-OP QUEUE ENTRY
+localparam BSLC_DQ_KIND_LSB  = 0;
+localparam BSLC_DQ_LOC_LSB   = 3;
+localparam BSLC_DQ_WSLOT_LSB = 17;
+localparam BSLC_DQ_PORT_LSB  = 22;
+localparam BSLC_DQ_TOKEN_LSB = 24;
+localparam BSLC_DQ_MSHR_LSB  = 31;
+localparam BSLC_DQ_TAG_LSB   = 37;
+localparam BSLC_DQ_DIRTY_BIT = 69;
+localparam BSLC_DQ_RESP_LSB  = 70;
+localparam BSLC_DQ_TRK_LSB   = 72;
+localparam BSLC_DQ_W         = 78;
+
+// FETCH RECORD KEPT IN RAM PER MSHR
+localparam BSLC_FR_TAG_LSB     = 0;
+localparam BSLC_FR_PORT_LSB    = 32;
+localparam BSLC_FR_TOKEN_LSB   = 34;
+localparam BSLC_FR_INSTALL_BIT = 41;
+localparam BSLC_FR_W           = 42;
+
+// STORED DATA BEAT
+// A 288-bit column word holds data words w0..w3 in bits 255:0 (w0 lowest) and
+// their (72,64) check bytes c0..c3 in bits 287:256 (c0 lowest).
+localparam BSLC_COL_CHECK_LSB = 256;
+
+// Poisoned words are stored as data zero with check bits 1:0 inverted from the
+// code of zero. Two flipped check bits always decode as a double error.
+localparam [7:0] BSLC_POISON_FLIP = 8'h03;
+
+// DOWNSTREAM BURST OF ONE LINE
+localparam [7:0] BSLC_SDAT_LEN   = 8'd1;
+localparam [2:0] BSLC_SDAT_SIZE  = 3'd5;
+localparam [3:0] BSLC_SDAT_CACHE = 4'b0011;
