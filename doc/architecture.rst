@@ -84,51 +84,78 @@ Port ingress
 
 Each upstream port has its own ingress unit.
 
-* Reads are accepted while fewer than 32 are outstanding. A burst of any type
-  is cut into line requests. Each line request reserves a line slot in the
-  port's reorder buffer (ROB, 128 lines of 512 bits) before it is issued, so
-  a response always has a place to land. Reservations are granted in
-  acceptance order, which keeps a long read from being starved by short ones,
-  and line requests of one ID are issued in transaction order. Together these
-  make the ROB deadlock-free.
-* R beats leave in order within an ID. Lines of different IDs may interleave
-  at line boundaries.
+* Reads are accepted while fewer than 32 are outstanding. A burst is cut into
+  line requests by the rule of the interface specification (Transactions,
+  Cacheable transactions).
+* The reorder buffer (ROB) is a ring of 128 lines of 512 bits, with slots
+  handed out in acceptance order. A cacheable read reserves all of its lines
+  at once before its first line request leaves, and a pass-through read
+  reserves ceil(beats/2) lines before its AR goes downstream. Slots come back
+  in ring order once their last beat has been sent. A response therefore
+  always has a place to land, and first-come reservation keeps a long read
+  from being starved by short ones. With line requests of one ID issued in
+  transaction order, the ROB cannot deadlock.
+* R beats leave in order within an ID. The interleaving rule between IDs is
+  the one in the Ordering section of the interface specification.
 * Writes are accepted while fewer than 16 are outstanding. W data and strobes
-  fill the write buffer (128 lines, 8 KiB, enough for one 256-beat burst). A
-  cacheable line is issued as soon as its bytes are complete, as a line write
-  of 512 data bits and a 64-bit byte mask.
+  fill the write buffer (128 lines, 8 KiB, enough for one 256-beat burst),
+  and no W beat is taken ahead of its AW. A cacheable line is issued as soon
+  as its bytes are complete, as a line write of 512 data bits and a 64-bit
+  byte mask, and its buffer line is freed when the slice acknowledges it. A
+  pass-through line is freed once it has been read out downstream.
 * The B tracker sends B in ID order once every line of the burst has been
   acknowledged, with the worst response of its lines.
 * Line requests wait in per-slice virtual output queues, so a busy slice does
   not block lines for the others.
+* Unloaded, a read takes 3 cycles from its AR handshake to its crossbar
+  request, and a line takes 4 cycles from the slice response to its first R
+  beat.
 
 Pass-through traffic (Device and Normal non-cacheable) bypasses the split
 and goes whole to downstream master ``p`` with ID 0x80. A pass-through write
 is stored and forwarded. Its AW is presented only when the whole burst is in
 the write buffer, so a slow upstream master can never hold the shared
-downstream W channel. A pass-through read reserves ROB space for all of its
-beats, and its returning beats take the ROB write port ahead of slice
-responses (the port raises ``port_rsp_busy`` for those cycles), because the
+downstream W channel. The returning beats of a pass-through read take the
+ROB write port ahead of slice responses (the port raises ``port_rsp_busy``
+for those cycles), because the
 downstream RREADY is always high and the beats cannot wait.
 
 Crossbar
 --------
 
 On the request side each slice has a 4:1 arbiter over the virtual output
-queue heads of the four ports. It is weighted by partition with a deficit
-counter per partition, fed from ``PART_WEIGHT``. One line request (address,
-op, partition, port, token, and for writes 512 data bits and a mask) moves to
-each slice per cycle. The crossbar sends only with a credit. A read needs a
-request credit, and a write needs a request credit and a write-data credit.
-The slice returns a credit pulse as its input FIFO (16 entries) or its
-write-data buffer (32 lines) frees an entry.
+queue heads of the four ports, weighted by partition with one deficit
+counter per partition. The deficit rule is given in the interface
+specification (Transactions, Crossbar arbitration). One line request
+(address, op, partition, port, token, and for writes 512 data bits and a
+mask) moves to each slice per cycle and reaches it one cycle after the
+grant. The crossbar sends only with a credit. A read needs a request credit,
+and a write needs a request credit and a write-data credit. Each slice has
+16 request credits (its input FIFO) and 32 write-data credits (its
+write-data buffer). Credits are spent at the grant and come back as one-cycle
+pulses when the slice frees an entry.
 
 On the response side each slice returns whole lines with a response code and
 the ROB slot, and write acknowledgements. Each port ROB has one write port,
 given to pass-through beats first and then round-robin among the slices.
 Write acknowledgements need no arbitration, since a port takes up to four per
-cycle. The internal paths are a line wide, which gives the slice and the ROB
-twice the bandwidth of a 256-bit port.
+cycle. Responses pass the crossbar combinationally, and acknowledgements
+arrive one cycle later. The internal paths are a line wide, which gives the
+slice and the ROB twice the bandwidth of a 256-bit port.
+
+Downstream multiplexer
+----------------------
+
+Each downstream master carries the traffic of its slice and the pass-through
+traffic of the port of the same number.
+
+* AR and AW alternate round-robin between the slice and pass-through through
+  an output register.
+* W bursts follow the order in which their AWs were sent, kept in an 8-entry
+  order FIFO. Both sources hold their W data on chip, so W never waits on an
+  upstream master.
+* R and B are registered for one cycle and steered by ID. ID 0x80 goes to the
+  port, and every other ID to the slice.
 
 Slice
 -----
@@ -137,7 +164,7 @@ A slice is split into control (``u_sctl``) and data (``u_sdat``).
 
 * Control holds the input FIFO, the IDF instances, the tag banks, the tag
   pipeline, the hazard checks, the retry FIFO, the MSHR file, victim
-  selection and the poisoned-line table.
+  selection, the poisoned-line table and the commit-order queue.
 * Data holds the write-data buffer, the data array, the data-op queue, the
   fill buffer, the writeback trackers and their data lines, and the
   downstream master. It also drives the read responses and write
@@ -145,21 +172,28 @@ A slice is split into control (``u_sctl``) and data (``u_sdat``).
 
 The two halves talk over four channels.
 
-* Commit channel. At S8 control sends one data op per committed operation
-  (kind, data location, write-data slot, port and token, MSHR, tag, the
-  dirty state the commit saw, partition and response). It is always
-  accepted, because control reserved two data-op queue entries per admitted
-  op at S0 and data returns a credit per entry freed.
-* Fetch channel. Control starts a fill for an MSHR with the line, its
-  location and whether the fill is installed, forwarded and merged. Data
-  issues the AR (ID = MSHR index), collects both beats, and runs the fill op
-  once every commit op enqueued before the fetch has issued. It then reports
-  the MSHR done with the fill's response.
+* Commit channel. S8 writes its data ops into a 16-entry commit-order queue
+  in control, which passes one per cycle to the data side (kind, data
+  location, write-data slot, port and token, MSHR, tag, the dirty state the
+  commit saw, partition and response). A commit can produce two data ops, a
+  dirty victim's read and then the write or merge-buffer load, and the
+  victim read always enters first. The data side always accepts, because
+  control reserved two data-op queue entries per admitted op at S0 and data
+  returns a credit per entry freed. S0 also admits an op only while the
+  commit-order queue has room for it and every op ahead of it.
+* Fetch channel. A fetch travels through the same queue beside the main data
+  op of its commit, with the line, its location and whether the fill is
+  installed, forwarded and merged. Data issues the AR (ID = MSHR index),
+  collects both beats, and runs the fill op once every data op enqueued
+  before the fetch has issued. It then reports the MSHR done with the fill's
+  response.
 * Trackers. Control reserves a writeback tracker at S0 for any op that may
   need one, by credit (``WBTS - 1`` initially, one kept back for the
-  write-out after a failed fill). Data allocates the lowest free tracker at
-  the commit edge of the op, and shows every tracker's line to control for
-  the lock checks from the next cycle.
+  write-out after a failed fill). Data allocates the lowest free tracker when
+  it takes the op from the queue, and shows every tracker's line to control
+  for the lock checks from the next cycle. Until then the queue entry itself
+  is compared with the line at S6, so the victim line is locked from its
+  commit on.
 * Poison. Data reports a dirty line whose data was lost, and control adds it
   to the poisoned-line table.
 
@@ -223,25 +257,28 @@ The tag pipeline takes one operation per cycle.
      - Work
    * - S0
      - Arbitration in priority order: MSHR-issued passes, ready retry
-       entries, overdue relocation, demand, relocation, maintenance.
-       Admission reserves a retry slot, an MSHR, a writeback tracker and two
-       data-op entries for the op.
+       entries, overdue relocation, demand, relocation, maintenance. This
+       build has the first, second and fourth. Admission reserves an MSHR, a
+       writeback tracker and two data-op entries for the op, and a retry
+       slot for a demand op.
    * - I1 to I3
      - IDF of the tag under both key slots in parallel, two rounds per stage.
        An evict pass reads the reverse pointer here.
    * - S4
-     - Row selection against the relocation pointer, using registered copies
-       of the pointer per bank group. RAW check.
+     - Head of a 4-entry buffer behind I3, since the IDF cannot stall. Row
+       selection against the relocation pointer, using registered copies of
+       the pointer per bank group. RAW check.
    * - S5
-     - Tag read in every bank.
+     - Tag read address to every bank.
    * - S6
-     - RAM output register. Lock comparisons start from here.
+     - RAM read and its output register. Lock, retry-line and cap
+       comparisons run here and are registered for S7.
    * - S7
-     - SECDED correction, parallel tag compare, hit vector, victim
-       candidates, poisoned-line check.
+     - Tag data usable. SECDED correction, parallel tag compare, hit
+       vector, victim candidates and draw, poisoned-line check.
    * - S8
      - Decide and commit: tag writes, reverse-pointer writes, MSHR and
-       tracker allocation, data-op enqueue, retry push.
+       tracker allocation, commit-order queue write, retry push.
 
 The metadata read-modify-write loop runs RAM, register, logic, register, RAM.
 The wide compare of S7 and the decision of S8 never share a cycle with a RAM
@@ -251,32 +288,50 @@ Trade-offs", Section V, Diagnosing the Critical Paths).
 
 Commit at S8 is the ordering point of the slice. Operations on one line
 commit in arrival order, and data ops for one location execute in commit
-order.
+order. Unloaded, a line request becomes a data op 10 cycles after its
+crossbar request.
 
 Hazards
 ~~~~~~~
 
-* RAW. An op at S4 waits while an older op at S5 to S7 has the same bank and
-  row and may write it. The wait is at most three cycles, and only older ops
-  move during it. Because rows differ per bank, the check is per bank, not
-  per set.
-* Locks. MSHRs, writeback trackers and relocation trackers hold locks. Each
-  holds a line address and a location (bank, row), and in the decoupled
-  build a data entry. A request whose line, hit location or data entry is
-  locked goes to the retry FIFO. A locked victim or destination candidate is
-  excluded. Allocations made at S8 are visible to the next op's comparison
-  at S7, so the check is exact.
+* RAW. An op at S4 waits while an older op at S5 to S7 has the same row in
+  any bank and may write it. An op at S7 writes at the end of its S8, on the
+  edge at which an op leaving S4 would read, so S5 to S7 is the whole
+  window. The wait is at most three cycles, and only older ops move during
+  it. Because rows differ per bank, the check is per bank, not per set. In
+  this build every op may write.
+* Locks. MSHRs, writeback trackers and relocation trackers hold locks. An
+  MSHR holds a line address and, when it installs the line, a location
+  (bank, row). A writeback tracker holds a line address only. In the
+  decoupled build a holder can also lock a data entry. A request whose line,
+  hit location or data entry is locked goes to the retry FIFO. A locked
+  victim or destination candidate is excluded.
+* The lock comparisons run at S6 against the holder tables. There is no
+  separate bypass from the allocation at S8. Two ops that meet on a line or
+  a location share a row in some bank, so the RAW wait keeps them three
+  cycles apart, and the older op's S8 has updated the tables before the
+  younger one reaches S6. Without relocation the S6 compare is therefore
+  exact. The relocation row-read pass writes no tag and takes no part in the
+  RAW wait, so an op can follow it closely, and the relocation engine adds a
+  compare against the same-cycle S8 allocation (CE-4 in Protocol model
+  findings of the interface specification).
+* Victim lines that a queued data op will hand to a writeback tracker are
+  locked from the commit on by comparing the commit-order queue at S6. A
+  request that meets such an entry retries without a holder and replays at
+  once.
 * Retry FIFO (``RETRY_DEPTH`` entries, in age order). An entry records its
-  holder (an MSHR, a tracker or an older retry entry of the same line). It is
-  ready whenever that holder no longer holds a matching lock. The test is a
-  level test at the push and in every cycle after it, so a release between
-  S6 and S8 is never missed. A new request for a line that has a retry entry
-  also goes to the retry FIFO, so it cannot overtake. Ready entries replay
-  through S0 in order and back to back, with the IDF recomputed. An entry
-  leaves when its replay commits. A replay that meets a lock again updates
-  its holder and stays, and a younger replay of the same line behind it is
-  squashed at S8 and stays. An MSHR freed while the oldest entry waits for
-  one is kept for it.
+  holder (an MSHR, a writeback tracker or an older retry entry of the same
+  line) with the holder's 2-bit allocation generation, so a later allocation
+  of the same MSHR, tracker or retry slot is told apart from the one the
+  entry waited for. It is ready whenever that holder no longer holds the
+  matching lock. The test is a level test at the push and in every cycle
+  after it, so a release between S6 and S8 is never missed. A new request
+  for a line that has a retry entry also goes to the retry FIFO, so it
+  cannot overtake. Ready entries replay through S0 in order and back to
+  back, with the IDF recomputed. An entry leaves when its replay commits. A
+  replay that meets a lock again updates its holder and stays, and a younger
+  replay of the same line behind it is squashed at S8 and stays. An MSHR
+  freed while the oldest entry waits for one is kept for it.
 
 Line-level locks, the retry FIFO and per-bank RAW checks follow the
 reference study (Section IV-A, Common Hardware Changes, and Section III-C,
@@ -292,14 +347,19 @@ There are ``MSHRS`` entries (64). Metadata is updated eagerly.
   ahead of any fill, and allocates the MSHR that locks the new line and its
   location. The MSHR is released when its fill has been written.
 * A partial write miss keeps its data and mask in the MSHR as the merge
-  buffer, and the fill is merged under the mask. A full-line write miss is
-  not fetched. A read miss forwards the merged fill to the ROB in the same
-  data op that writes the array.
+  buffer, and the fill is merged under the mask. A read miss forwards the
+  merged fill to the ROB in the same data op that writes the array.
+* A full-line write miss is not fetched and takes no MSHR. It writes its tag
+  at S8 and queues the read of a dirty victim and then its full write, and
+  data ops for one location run in commit order, so a later request for the
+  line simply hits behind it.
 * Downstream, each MSHR issues one AR with its index as ID. Fill beats land in
   a 64-line fill buffer. RREADY and BREADY are always high outside reset.
 * A failed fill with merged bytes sends them out as a masked write (ID 0x41)
   on the tracker kept back for it, before an MSHR-issued pass invalidates the
-  line. Waiters then replay.
+  line. The fill op waits until that tracker is free (CE-1 in Protocol model
+  findings of the interface specification), and the MSHR keeps its line and
+  location locks until the invalidating pass commits. Waiters then replay.
 
 Writeback trackers
 ~~~~~~~~~~~~~~~~~~
@@ -316,9 +376,9 @@ dirty again.
 Data pipeline
 ~~~~~~~~~~~~~
 
-One data-op queue (32 entries) per slice is fed by S8 commits, fill
-completions and relocation trackers, and issues one line op per cycle in
-order.
+One data-op queue (32 entries) per slice takes the data ops of the
+commit-order queue, and will also take the destination writes of the
+relocation trackers. It issues in order.
 
 .. list-table::
    :header-rows: 1
@@ -343,21 +403,60 @@ order.
    * - ``DOP_RD_ERR``
      - Answer the requester with an error, without an array access.
 
-* An op waits while an older op's write to the same location has not landed.
-  The ECC correction write obeys the same rule.
+The queue and the fills feed a five-stage pipeline that issues one line op
+per cycle. A fill whose data is complete goes ahead of the queue head.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 0
+     - Issue from the queue head or a fill. The array read starts for ops
+       that read the location, and the write-data buffer is read.
+   * - 1
+     - Array read.
+   * - 2
+     - Array output register. SECDED check of the eight words, and the
+       choice of old data (array, fill or refetched line) and new data.
+   * - 3
+     - Correction, merge under the byte mask, SECDED encode, read response,
+       write acknowledgement, writeback data entry and fill completion.
+   * - 4
+     - The coded line is registered, then written to the array directly or
+       through the write queue.
+
+* The array port gives reads priority. A write from stage 4 that meets a
+  read, or finds an older write waiting, goes into a 2-entry write queue
+  and lands at a later cycle without a read, so writes stay in order. A read
+  waits only while the queue is full and stage 4 holds another write.
+* Same-location interlock. An op at the queue head that reads the array
+  (read, merge or victim read) waits while an op at stages 1 to 4 or in the
+  write queue will write the same location. Writes need no wait, since
+  they land in order. A correction write-back is known only from stage 4
+  on. The younger reads issued before that correct the line by themselves,
+  and the write-back still lands ahead of every younger write.
 * A write that depends on data gathered elsewhere, such as a relocation
   destination write, is enqueued as its own op once its data is complete, so
   the in-order queue never idles behind it.
 * Each op carries the dirty state that its commit saw. A single-bit error is
   corrected on the fly, and the corrected line is written back and logged.
-* An uncorrectable error in a clean line holds the data pipeline while a
-  reserved MSHR refetches the line into place (ID 0x40). The op then
-  continues with good data, so later ops on the line keep their order. This
-  is rare, and a hold is simpler than sending ops back past S8.
+* An uncorrectable error found by a read or a merge of a clean line squashes
+  that op at stage 3 together with the ops behind it at stages 1 and 2,
+  before any of them has an effect. The queue rewinds to the failing op,
+  and the data side fetches the line with ID 0x40 into its own line
+  register, writes it into place and then runs the op again. Later ops on the
+  line therefore keep their order, as the hold of the design review
+  intended, and no op is sent back past S8. One refetch runs at a time per
+  slice. If the refetch fails, the op runs again without a second refetch.
 * An uncorrectable error in a dirty line answers a read with SLVERR and is
-  logged. Failing words that a merge does not fully overwrite are rewritten
-  with a poison check pattern. Poison flags travel with line data through the
-  swap buffer and writeback staging and are recreated at the destination.
+  logged. When the line is written again, failing words that the write does
+  not cover whole are encoded with the poison pattern given in Word layouts
+  of the interface specification, which always decodes as a double error. A
+  merge that writes bytes into a poisoned word returns SLVERR. Poison flags
+  travel with line data through the swap buffer and writeback staging and
+  are recreated at the destination.
 * A dirty victim with an uncorrectable error is not written back. Its line
   address goes to the poisoned-line table (8 entries per slice, checked at
   S7).
@@ -365,11 +464,17 @@ order.
 Victim selection
 ~~~~~~~~~~~~~~~~
 
-The random bits come from a keyed generator: a counter run through the
-cipher on lane 3, rekeyed with each epoch, rather than a bare LFSR.
+The random bits come from a keyed generator rather than a bare LFSR. A
+62-bit counter ``c`` steps once per cycle after initialization, and the block
+``{c[61:32], 2'b11, c[31:0]}`` (lane 3 in the IDF block format) runs through
+a cipher instance of its own keyed with the current key. The low 8 bits
+``r`` of the output pick the victim among the ``k`` candidates of the pool
+as the candidate of rank ``floor(r * k / 256)`` in bank order, so every
+candidate is drawn alike to within 1/256 and no divider is needed.
 
-* Skewed. A fill takes a random unlocked candidate way and prefers invalid
-  ones.
+* Skewed. The pool is the unlocked candidate ways of the partition's own
+  lines when the partition is over its cap and has one, otherwise the
+  invalid unlocked ways if there are any, otherwise every unlocked way.
 * Decoupled. The fill takes the skew with more invalid unlocked tags (random
   on a tie) and a random invalid way there. Its data entry comes from a
   sequential pointer until the first wrap after reset and from a random
@@ -381,7 +486,8 @@ cipher on lane 3, rekeyed with each epoch, rather than a bare LFSR.
   the two rows is evicted and its data entry reused.
 * Partition caps. Each slice enforces a quarter of a partition's cap. A fill
   from a partition at or over its cap replaces one of that partition's own
-  candidates when one exists.
+  candidates when one exists. The occupancy count is sampled at S6 and
+  registered for S7, so it can be up to two commits stale.
 
 Rekey and relocation
 ~~~~~~~~~~~~~~~~~~~~
@@ -391,10 +497,13 @@ This engine is not in this build. The design below is what it will add.
 * Each slice counts its own demand accesses and relocates one row per
   ``RELOC_PERIOD`` accesses. A debt of two rows raises relocation above
   demand at S0, so the rate in accesses holds under any load. A transition
-  ends when every slice has passed its last row. The epoch parity then flips
-  and the key port becomes ready again.
-* For row ``r``, the engine stops new old-key allocations in the row and waits
-  until no lock holder holds a location in it. The wait uses registered
+  ends when every slice has passed its last row and every relocation tracker
+  is free. The epoch parity then flips and the key port becomes ready again.
+* For row ``r``, the engine stops new old-key allocations by demand misses in
+  the row. A demand miss whose only candidates are in the stopped row waits
+  in the retry FIFO with the row as its holder, until the pointer passes
+  the row. The engine then waits until every relocation tracker is free and
+  no MSHR holds a location in the row. The wait uses registered
   comparisons spread over several cycles and never meets the pointer fanout
   in one cycle, which was the critical path of the relocating design in the
   reference study (Section V, Diagnosing the Critical Paths). A row-read pass
@@ -402,19 +511,28 @@ This engine is not in this build. The design below is what it will add.
   trackers (16 skewed, 24 decoupled, separate from the MSHRs) and sets
   ``P = r + 1`` at its S4. In the decoupled build the pass is abandoned and
   reissued if a captured entry's data entry is locked.
+* A relocation tracker locks its line from capture to release, the source
+  location until the destination pass, and the destination location from
+  the destination pass until the destination write lands.
 * Each captured line takes one destination pass: a lookup of its own address
-  under the new pointer, an invalid unlocked candidate if one exists (new-key
-  rows preferred), otherwise an eviction. The destination tag is written and
-  the source invalidated in the same commit. In the skewed build the data is
-  read into the swap buffer and written at the destination by a later data
-  op, and the tracker is released when that write lands. In the decoupled
-  build only the tag moves and the reverse pointer is rewritten.
-* Writes to a line in motion are acknowledged without waiting. In the skewed
-  build they merge into its swap-buffer entry under a byte mask, so the
-  later source read fills only the bytes not written. In the decoupled build
-  they write the data entry in place. The destination tag's dirty bit
-  includes every merge made before the destination pass, and later writes
-  retry until the release. Reads of a line in motion replay.
+  under the new pointer, an invalid unlocked candidate if one exists
+  (new-key rows preferred), otherwise an eviction. Candidates in the bank of
+  the source are excluded, and the stopped row is allowed. The destination
+  tag is written and the source invalidated in the same commit. A pass that
+  fails is reissued later by its tracker and never enters the retry FIFO. In
+  the skewed build the data is read into the swap buffer and written at the
+  destination by a later data op, and the tracker is released when that
+  write lands. In the decoupled build only the tag moves and the reverse
+  pointer is rewritten.
+* Writes to a line in motion are acknowledged without waiting. A write that
+  commits before the destination pass is an ordinary data op in commit
+  order, acknowledged when it issues. The destination pass enqueues the
+  source read behind it, so that read sees every such write, and the
+  destination tag's dirty bit includes them. Later writes retry until the
+  release. In the decoupled build the data entry does not move, so writes go
+  to it in place. Reads of a line in motion replay.
+* The model findings that shape these rules (CE-2 to CE-4) are listed in
+  Protocol model findings of the interface specification.
 
 The swap buffer follows the reference study (Section IV-B, CEASER-S-specific
 Implementation).
@@ -455,8 +573,9 @@ order is restored at the port ROB and B tracker.
 Every queue that can stall is either credited in advance or drains into a
 consumer that never waits on it.
 
-* Credited: ROB slots, slice input FIFO, write-data buffer, retry slots,
-  MSHRs, writeback trackers and data-op entries.
+* Credited or reserved at admission: ROB slots, slice input FIFO,
+  write-data buffer, retry slots, MSHRs, writeback trackers, data-op
+  entries and commit-order queue entries.
 * Draining: downstream W is fed only by data already on chip, and downstream
   R and B are always accepted.
 
@@ -499,8 +618,10 @@ per cycle per slice.
      - About 115 cycles per miss at 100-cycle latency. 64 entries give 0.55
        lines per cycle against 0.425.
    * - Writeback trackers
-     - 64, covering 0.425 writebacks per cycle for B latencies up to about
-       140 cycles
+     - 63 usable, since one is kept back for the failed-fill write-out. A
+       tracker is held for about the write latency plus 14 cycles. With
+       every victim dirty they cover a write latency of about 120 cycles. A
+       140-cycle write latency would need about 70 trackers.
    * - ROB
      - 128 lines per port against about 55 in flight at 85%
    * - Hit tests
@@ -515,7 +636,7 @@ and no adder, over three registered stages, following the pipelined IDF of
 the reference study (Section III-B, IDF Integration). The wide points of
 the slice are S7 (tag compare over 16 or 24 banks, victim choice and, in
 the decoupled build, a popcount and a random pick in parallel) and the lock
-comparisons, which start at S6 to have two cycles. Full-size synthesis
+comparisons at S6, whose results are registered for S7. Full-size synthesis
 times the whole design. The layout run takes one slice at 128 rows per bank
 (128 KiB) with the ASAP7 SRAM macros.
 

@@ -167,8 +167,9 @@ AxREGION or user signal other than AxUSER.
    * - ``s_axi_wready``
      - 1
      - out
-     - Low in reset, during initialization and while the write buffer is
-       full.
+     - Low in reset, during initialization, while the write buffer is full
+       and while no accepted AW is waiting for data. A W beat is never taken
+       ahead of its AW.
    * - ``s_axi_bid``
      - 8
      - out
@@ -241,7 +242,8 @@ AxREGION or user signal other than AxUSER.
    * - ``s_axi_rdata``
      - 256
      - out
-     - Not specified on a beat whose RRESP is not OKAY.
+     - See `Responses and byte lanes`_. Not specified on a beat whose RRESP
+       is not OKAY.
    * - ``s_axi_rresp``
      - 2
      - out
@@ -821,17 +823,40 @@ AxCACHE selects how a transaction is handled.
 AxCACHE[0] is ignored. Write-through types are handled as write-back, since
 the block never writes through.
 
-The block assumes legal AXI4 transactions. The outcome of a reserved
-AxBURST value or of a burst that crosses a 4 KiB boundary is not specified.
+The block supports every AXI4 burst with these exceptions, whose outcome is
+not specified and which the port checker of the testbench flags:
+
+* a burst that crosses a 4 KiB boundary;
+* AxSIZE above 5;
+* AxBURST 3 (reserved);
+* a WRAP burst whose length is not 2, 4, 8 or 16 beats.
+
+A write takes its length from AWLEN. WLAST is ignored, and a WLAST that
+does not match AWLEN is flagged by the checker.
 
 Cacheable transactions
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A cacheable burst of any type, size and alignment is cut into line requests,
-one for each line it touches. The beats of a FIXED burst fall in one line and
-are served by one line request. On a FIXED write the later beat wins for
-each byte. On a FIXED read every beat returns the same data. Read bytes
-outside the bytes addressed by a beat are not specified.
+A cacheable burst is cut into line requests in beat order. A new line
+request starts at every beat that falls in a different line from the beat
+before it. For the burst types this gives the following.
+
+* An INCR burst makes one request per line it touches.
+* A FIXED burst of any length makes one line request. On a FIXED write the
+  beats are merged in order and the last beat wins each byte. On a FIXED
+  read every beat returns the same line data.
+* A WRAP burst whose window spans several lines and whose start address is
+  not line-aligned makes one request more than its window has lines. Its
+  start line is requested first with the beats from the start address up,
+  and again last with the wrapped beats below it. The two requests carry
+  disjoint byte masks and reach the slice in that order. Any other WRAP
+  burst makes one request per line of its window.
+
+A line write carries the bytes whose strobes were set. A line request whose
+beats set no strobe is still sent, as a line write with an empty mask. It is
+looked up, counted and acknowledged like any partial write, so a hit marks
+the line dirty, an allocating miss installs the line from memory, and a
+non-allocating miss sends a downstream write with every strobe low.
 
 A line request that hits is served from the cache whatever its allocation
 bits. A miss is handled as follows.
@@ -863,9 +888,7 @@ dirty victim is written back to memory whole. A clean victim is dropped.
 A cacheable write is acknowledged per line when its bytes are in the cache
 (in the line or the MSHR of its miss), before any memory write. A
 non-allocating write miss is acknowledged when its downstream B returns. B
-is sent once every line of the burst is acknowledged, and carries the worst
-response of its lines (DECERR over SLVERR over OKAY). Each line of a read
-carries its own response on the beats that return it.
+is sent once every line of the burst is acknowledged.
 
 Pass-through
 ~~~~~~~~~~~~
@@ -874,12 +897,35 @@ Device and Normal non-cacheable transactions are neither cut nor looked up.
 A pass-through transaction of upstream port ``p`` goes whole to downstream
 master ``p`` with ID 0x80 and with its address, length, size, burst, cache,
 protection and QoS values unchanged. AxLOCK is sent as 0 and AxUSER is
-dropped. The downstream response codes return unchanged.
+dropped.
 
 A pass-through write is stored and forwarded. Its AW is presented downstream
 only when the whole burst is in the port's write buffer, and the W beats then
 follow back to back as the downstream side accepts them. Its B is sent
 upstream when the downstream B returns.
+
+Responses and byte lanes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Item
+     - Cacheable
+     - Pass-through
+   * - RRESP of a beat
+     - The response of the line request that the beat belongs to
+     - The downstream RRESP of that beat
+   * - BRESP
+     - The worst response over the lines of the burst (DECERR over SLVERR
+       over OKAY)
+     - The downstream BRESP
+   * - RDATA lanes outside the bytes that the beat addresses
+     - Zero
+     - As received from downstream, the whole beat
+
+A downstream EXOKAY is returned upstream as OKAY.
 
 Exclusive accesses
 ~~~~~~~~~~~~~~~~~~
@@ -895,8 +941,8 @@ Partitions
 AxUSER[3:0] of a cacheable transaction is its partition ID. It is used in
 four places.
 
-* The crossbar arbitrates between ports by partition weight
-  (``PART_WEIGHT``).
+* The crossbar arbitrates between ports by partition weight, as given
+  below.
 * A line installed by a request belongs to the partition of that request.
   Later hits from other partitions do not change the owner.
 * Hit and miss counters count the partition of the request, and occupancy
@@ -905,6 +951,26 @@ four places.
 
 AxUSER of a pass-through transaction is ignored, and pass-through traffic is
 not counted.
+
+Crossbar arbitration
+~~~~~~~~~~~~~~~~~~~~
+
+Each slice grants at most one line request per cycle among the four ports.
+It keeps an 8-bit deficit per partition, 0 after reset, and one round-robin
+pointer over the ports. A port is a candidate when it has a line request for
+the slice and the slice can take it (a request credit, and for a write also a
+write-data credit). The grant follows this rule.
+
+* If any candidate's partition has a deficit above 0, the grant goes
+  round-robin among those candidates, and the deficit of the granted
+  partition falls by 1.
+* Otherwise every deficit is reloaded with its partition's ``PART_WEIGHT``,
+  a weight of 0 counting as 1. The grant goes round-robin among all
+  candidates, and the granted partition's deficit is loaded with its weight
+  minus 1.
+
+Each partition that stays backlogged therefore receives its weight in lines
+per round. A written weight is used from the next reload on.
 
 Victim selection
 ~~~~~~~~~~~~~~~~
@@ -915,9 +981,10 @@ excluded, invalid locations are preferred, and the choice among the rest is
 pseudo-random from a keyed generator. When the requesting partition holds at
 least ``PART_CAP / 4`` lines in the slice (integer division), the fill
 replaces one of that partition's own lines among the candidates if there is
-one, and otherwise follows the normal rule. A cap therefore limits where a
-partition allocates and never stalls it. A request whose candidates are all
-held waits and retries.
+one, and otherwise follows the normal rule. The count that the fill sees can
+miss the lines installed by the two commits just ahead of its own. A cap
+therefore limits where a partition allocates and never stalls it. A request
+whose candidates are all held waits and retries.
 
 In the decoupled build a fill takes an invalid unlocked tag in the skew that
 has more of them (a random skew on a tie). Its data entry is drawn at random
@@ -955,8 +1022,11 @@ model must accept both.
      - R beats leave in AR order. When a burst spans two slices and the
        second slice answers first, its lines wait in the reorder buffer.
    * - Reads of one port with different IDs
-     - Free. Their beats may interleave at line boundaries, and the beats of
-       one line request are never split by another ID.
+     - Free, within one rule. R moves to another ID only after a beat that
+       ends a line request of the current read (for pass-through, after every
+       second beat), and only while the next line of the current read has not
+       yet arrived at the port. The beats of one line request are therefore
+       never split by another ID.
    * - Writes of one port with the same ID
      - B responses leave in AW order.
    * - Writes of one port with different IDs
@@ -1014,8 +1084,9 @@ model must accept both.
      - Lines under both keys are covered. A line moved by relocation during
        the operation is neither missed nor acted on twice.
    * - A register write and traffic in flight
-     - A new weight, cap or relocation period applies to decisions made
-       after the write. No order against requests in flight is promised.
+     - A new cap or relocation period applies to decisions made after the
+       write, and a new weight from the next reload of the crossbar
+       deficits. No order against requests in flight is promised.
 
 Relocation and maintenance are not present in this build. Their rows state
 the behaviour that those engines must keep.
@@ -1040,6 +1111,116 @@ time. When software does not do this, the outcome is as follows.
 * A pass-through write and a writeback of the same line can reach memory in
   either order, because they use different IDs and usually different
   masters.
+
+Protocol model findings
+-----------------------
+
+The line protocol of one slice was model-checked before its RTL was
+written, with one model of the messages and one of the tag pipeline cycle by
+cycle. Stage names are those of the tag pipeline in the Balcony-SLC
+microarchitecture, and the sizes of the models and what they leave out are
+given in Protocol models. The models found four faults and confirmed one fix
+of the design review. Each case below is removed by the rule beside it.
+Relocation is not in this build, so its rules are the ones that the
+relocation engine will follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 38 38 16
+
+   * - Case
+     - Failing case
+     - Rule
+     - This build
+   * - CE-1
+     - Partial write miss X gets an SLVERR fill. Its merged bytes leave as a
+       masked write (ID 0x41) on the tracker kept back for write-outs, and
+       memory holds back that B. The invalidating pass frees X's MSHR.
+       Partial write miss Y on another line then gets an SLVERR fill, and
+       its write-out finds the kept-back tracker still waiting for X's B.
+     - A failed fill with merged bytes waits until the kept-back tracker is
+       free, and its MSHR keeps its line and location locks until then.
+       Trackers are freed by their own B, so the wait ends. At most one ID
+       0x41 write is outstanding per master, and the bytes of X and Y both
+       reach memory.
+     - Applies.
+   * - CE-2
+     - During a transition a destination pass takes a free row in the bank of
+       its source, so one commit writes the destination and invalidates the
+       source in one bank, which has a single write port.
+     - Destination candidates exclude the bank of the source.
+     - Relocation engine.
+   * - CE-3
+     - A line captured from row 0 has as its only other candidate its
+       old-key row 1, which is stopped for the next capture. The capture of
+       row 1 waits for the line's relocation tracker, so the destination
+       pass never succeeds.
+     - The allocation stop applies to demand misses only. A destination pass
+       can use the stopped row, and the line is then captured again with
+       that row.
+     - Relocation engine.
+   * - CE-4
+     - A read two cycles behind a row-read pass compares its locks at S6
+       before the pass allocates its relocation tracker at S8. The read
+       misses under the new key and installs a second copy of the line.
+     - S6 also compares against the allocation that S8 makes in the same
+       cycle.
+     - Relocation engine. Without relocation the RAW wait keeps two ops that
+       share a row in any bank three cycles apart, so the S6 compare
+       already sees every allocation.
+   * - OP-1
+     - With an edge-triggered wake-up, an MSHR released between the S6
+       compare and the S8 push of a request for its line leaves the retry
+       entry waiting for ever.
+     - Retry readiness is a level test of the holder's current locks, made
+       at the push and in every cycle after it. The model confirms that this
+       removes the hang.
+     - Applies.
+
+Where the plan was silent, the models had to settle the following rules.
+The design follows them except where noted. Lock rules are internal,
+and they are given because the outcomes above depend on them.
+
+* A failed fill with merged bytes hands its line lock to the write-out
+  tracker when the write-out starts, and its MSHR keeps the location lock
+  until the invalidating pass commits. The design keeps the MSHR's line lock
+  as well until that pass commits. Either way a request for the line waits
+  until the write-out has its B.
+* A writeback tracker locks the line address only, not a location.
+* The tag compare includes the epoch bit, so an entry hits only under the
+  key slot that placed it.
+* The RAW wait counts every op except the relocation row-read pass as a
+  possible writer of its rows. A read miss counts as a writer, because it
+  writes its tag at S8.
+* The same-line retry check comes before the lock checks. A request that
+  matches a retry entry waits with the older entry of its line as its
+  holder.
+* A fill, and the failed-fill path, run only after every data op enqueued up
+  to its fetch has issued.
+* A full-line write miss takes no MSHR in the design, since data ops for one
+  location run in commit order. The model releases an MSHR for it when the
+  write lands. Both give the same order.
+* Requests from one port to one line commit at the slice in the order the
+  port issued them.
+
+These concern relocation and are the rules that the relocation engine will
+follow.
+
+* A relocation tracker locks its line from capture to release, the source
+  location until the destination pass, and the destination location from the
+  destination pass until the destination write lands.
+* A write to a line in motion that commits before its destination pass is a
+  data op in commit order, acknowledged when it issues. The destination pass
+  enqueues the source read, so that read sees every such write.
+* A failed destination pass is reissued later by its tracker. It never enters
+  the retry FIFO.
+* A demand miss whose only candidates are in the stopped row waits in the
+  retry FIFO with the row as its holder, and is ready once the pointer has
+  passed the row.
+* A row capture starts only when every relocation tracker is free and no
+  MSHR holds a location in the row.
+* A transition ends when the pointer has passed the last row and every
+  relocation tracker is free.
 
 Registers
 ---------
@@ -1423,9 +1604,9 @@ is applied after the clear.
 The line address is known for every data error, and for a tag error that
 was corrected. It is not known for an uncorrectable tag error.
 
-``PART_WEIGHT`` values of 0 act as 1. ``PART_CAP`` counts lines over the
-whole cache, and each slice enforces ``PART_CAP / 4``. The reset value does
-not limit a partition, since a slice holds at most 16,384 lines.
+``PART_CAP`` counts lines over the whole cache, and each slice enforces
+``PART_CAP / 4``. The reset value does not limit a partition, since a slice
+holds at most 16,384 lines.
 
 Counters
 ~~~~~~~~
@@ -1484,7 +1665,8 @@ Downstream responses
    * - Fill of a partial write miss
      - The write was already acknowledged with OKAY. Its merged bytes are
        written to memory as a masked write (ID 0x41), and the line is then
-       invalidated. Memory ends up holding the acknowledged bytes.
+       invalidated. Memory ends up holding the acknowledged bytes. Two such
+       fills at once are covered by CE-1 of `Protocol model findings`_.
    * - Write-out after a failed fill (ID 0x41)
      - The acknowledged bytes are lost. The line enters the poisoned-line
        table and ``IRQ_STATUS.FILL_LOSS`` is set.
@@ -1641,8 +1823,10 @@ After reset the block initializes.
    takes ``ROWS`` cycles plus a few cycles of pipeline.
 3. The first key is taken from the key port into slot A of every slice, and
    ``STATUS.EPOCH`` is 0. The key may come at any time after reset.
-4. Initialization ends when both steps are done. ``STATUS.INIT_DONE`` is set
-   and the AXI READY outputs may rise.
+4. Initialization ends when both steps are done, and ``STATUS.INIT_DONE`` is
+   set. ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` stay low
+   in the first cycle in which ``INIT_DONE`` is set and can rise from the
+   next one.
 
 ``INIT_DONE`` rises no later than ``ROWS + 16`` cycles after reset release
 and no later than 16 cycles after the key handshake, whichever is later. The
@@ -1668,7 +1852,7 @@ Assumptions
 * A2. Cycles in which a port holds RVALID (or BVALID) high while its master
   holds RREADY (or BREADY) low are not counted for that port's reads (or
   writes). A write is timed from its AW handshake, and the cycles before its
-  WLAST handshake in which WVALID is low are not counted.
+  last W handshake in which WVALID is low are not counted.
 * A3. All partition weights are equal, and no transition or maintenance
   operation runs.
 * A4. At most one uncorrectable data error is being refetched per slice at a
@@ -1791,9 +1975,9 @@ reported beside the make target that produced them.
        filled with dirty lines beforehand, so every miss writes back a
        dirty victim, and the window is short enough that victims stay
        dirty. The memory model answers reads after 100 cycles and writes
-       after 100 cycles with no backpressure. A second run with a write
-       latency of 140 cycles must also meet the figure. The figure with
-       rekeying on is reported but is not a target.
+       after 100 cycles with no backpressure. The figure with a write
+       latency of 140 cycles (the design review's longer B latency) is
+       reported but is not a target.
    * - Relocation cost, both builds
      - Read-hit bandwidth falls by at most 3 percentage points of the peak
      - The read-hit test is run with ``REKEY_EN`` set, ``RELOC_PERIOD`` 64
