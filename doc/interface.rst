@@ -1671,9 +1671,12 @@ Downstream responses
      - The acknowledged bytes are lost. The line enters the poisoned-line
        table and ``IRQ_STATUS.FILL_LOSS`` is set.
    * - Refetch of a clean line (ID 0x40)
-     - The line is invalidated. A read that waited for the refetch returns
-       the received code. A write that waited for it is not applied and
-       returns the received code. ``IRQ_STATUS.ECC_UNCORR`` is set.
+     - The line stays resident with its uncorrectable word. The operation
+       that waited for the refetch completes as for a dirty line with an
+       uncorrectable error (a read returns SLVERR, bytes written into the
+       failing word are not applied and the write returns SLVERR). The next
+       access to the line refetches it again. ``IRQ_STATUS.ECC_UNCORR`` is
+       set.
    * - Writeback of a dirty victim, of a line evicted by relocation, or of a
        clean-invalidate
      - The data is lost. The line enters the poisoned-line table and
@@ -1722,9 +1725,9 @@ for those registers.
        later operations on the line keep their order. The error is counted
        as uncorrectable and sets ``ECC_CORR`` status, since nothing is lost.
    * - Data, uncorrectable, dirty line, read
-     - The line's beats return SLVERR. The failing words are rewritten with
-       a poison check pattern, so the line stays poisoned.
-       ``ECC_UNCORR`` status is set.
+     - The line's beats return SLVERR. The stored words are left as they
+       are, so the line stays uncorrectable. ``ECC_UNCORR`` status is
+       set.
    * - Data, uncorrectable, dirty line, partial write
      - Words that the write covers completely are written and become good.
        Bytes written into a word that stays poisoned are not applied, and
@@ -1747,8 +1750,8 @@ for those registers.
        pointer is rewritten when its owner is next replaced through its tag.
        ``ECC_UNCORR`` status is set.
 
-A poisoned word is recognized by its check pattern. It returns SLVERR each
-time it is read, but only the first detection is counted and logged. Clean
+A poisoned word decodes as uncorrectable. It returns SLVERR each time it is
+read, and every detection is counted and offered to the log. Clean
 victims are dropped without a data read, so an error in a clean victim is
 never seen.
 
