@@ -33,6 +33,8 @@ module bslc_regs (
     ev_ecc_line_valid,
     ev_ecc_line,
     ev_ecc_syndrome,
+    ev_ecc_refetch,
+    ev_refetch_err,
     ev_wb_err,
     ev_poison_ovf,
     ev_fill_loss,
@@ -158,6 +160,8 @@ module bslc_regs (
   input [NS-1:0] ev_ecc_line_valid;
   input [NS*BSLC_LA_W-1:0] ev_ecc_line;
   input [NS*SYN_W-1:0] ev_ecc_syndrome;
+  input [NS-1:0] ev_ecc_refetch;
+  input [NS-1:0] ev_refetch_err;
   input [NS-1:0] ev_wb_err;
   input [NS-1:0] ev_poison_ovf;
   input [NS-1:0] ev_fill_loss;
@@ -235,8 +239,14 @@ module bslc_regs (
   // also settle at time 0 in simulation when an input is tied off.
   wire [BSLC_IRQ_W-1:0] regs_irq_set;
 
-  assign regs_irq_set[BSLC_IRQ_ECC_UNCORR_BIT] = |(ev_ecc_valid & ev_ecc_uncorr);
-  assign regs_irq_set[BSLC_IRQ_ECC_CORR_BIT]   = |(ev_ecc_valid & ~ev_ecc_uncorr);
+  // A clean line refetched after an uncorrectable data error lost nothing. It
+  // counts as uncorrectable but sets the corrected status, and only a failed
+  // refetch sets the uncorrectable one.
+  wire regs_ecc_lost = |(ev_ecc_valid & ev_ecc_uncorr & ~ev_ecc_refetch) || |ev_refetch_err;
+  wire regs_ecc_fixed = |(ev_ecc_valid & (~ev_ecc_uncorr | ev_ecc_refetch));
+
+  assign regs_irq_set[BSLC_IRQ_ECC_UNCORR_BIT] = regs_ecc_lost;
+  assign regs_irq_set[BSLC_IRQ_ECC_CORR_BIT]   = regs_ecc_fixed;
   assign regs_irq_set[BSLC_IRQ_WB_ERR_BIT]     = |ev_wb_err;
   assign regs_irq_set[BSLC_IRQ_POISON_OVF_BIT] = |ev_poison_ovf;
   assign regs_irq_set[BSLC_IRQ_FILL_LOSS_BIT]  = |ev_fill_loss;

@@ -94,6 +94,8 @@ module bslc_slice #(
     output             ev_ecc_line_valid,
     output [     33:0] ev_ecc_line,
     output [      7:0] ev_ecc_syndrome,
+    output             ev_ecc_refetch,
+    output             ev_refetch_err,
     output             ev_wb_err,
     output             ev_poison_ovf,
     output             ev_fill_loss,
@@ -124,6 +126,7 @@ module bslc_slice #(
   wire               sctl_dop_dirty;
   wire [        3:0] sctl_dop_part;
   wire [        1:0] sctl_dop_resp;
+  wire               sctl_dop_write;
   wire               sdat_dop_credit;
   wire               sctl_fetch_valid;
   wire [        5:0] sctl_fetch_mshr;
@@ -159,6 +162,7 @@ module bslc_slice #(
   wire               sdat_ev_ecc_line_valid;
   wire [       33:0] sdat_ev_ecc_line;
   wire [        7:0] sdat_ev_ecc_syndrome;
+  wire               sdat_ev_ecc_refetch;
 
   // The control side needs only to know whether a write covers the whole line.
   wire               sl_wfull = &xsl_wmask;
@@ -197,6 +201,7 @@ module bslc_slice #(
       .sctl_dop_dirty        (sctl_dop_dirty),
       .sctl_dop_part         (sctl_dop_part),
       .sctl_dop_resp         (sctl_dop_resp),
+      .sctl_dop_write        (sctl_dop_write),
       .sdat_dop_credit       (sdat_dop_credit),
       .sctl_fetch_valid      (sctl_fetch_valid),
       .sctl_fetch_mshr       (sctl_fetch_mshr),
@@ -257,6 +262,7 @@ module bslc_slice #(
       .sctl_dop_dirty        (sctl_dop_dirty),
       .sctl_dop_part         (sctl_dop_part),
       .sctl_dop_resp         (sctl_dop_resp),
+      .sctl_dop_write        (sctl_dop_write),
       .sdat_dop_credit       (sdat_dop_credit),
       .sctl_fetch_valid      (sctl_fetch_valid),
       .sctl_fetch_mshr       (sctl_fetch_mshr),
@@ -289,6 +295,8 @@ module bslc_slice #(
       .sdat_ev_ecc_line_valid(sdat_ev_ecc_line_valid),
       .sdat_ev_ecc_line      (sdat_ev_ecc_line),
       .sdat_ev_ecc_syndrome  (sdat_ev_ecc_syndrome),
+      .sdat_ev_ecc_refetch   (sdat_ev_ecc_refetch),
+      .sdat_ev_refetch_err   (ev_refetch_err),
       .sdat_ev_wb_err        (ev_wb_err),
       .sdat_ev_fill_loss     (ev_fill_loss),
       .sl_m_awvalid          (sl_m_awvalid),
@@ -343,6 +351,7 @@ module bslc_slice #(
   assign ev_ecc_line_valid = sl_ecc_take_data ? sdat_ev_ecc_line_valid : sctl_ev_ecc_line_valid;
   assign ev_ecc_line       = sl_ecc_take_data ? sdat_ev_ecc_line : sctl_ev_ecc_line;
   assign ev_ecc_syndrome   = sl_ecc_take_data ? sdat_ev_ecc_syndrome : sctl_ev_ecc_syndrome;
+  assign ev_ecc_refetch    = sl_ecc_take_data && sdat_ev_ecc_refetch;
 
   // Maintenance is not built yet and never reports completion.
   assign sl_mnt_done       = 1'b0;

@@ -371,6 +371,8 @@ module bslc_top (
   wire [BSLC_NUM_SLICES-1:0] ev_ecc_line_valid;
   wire [BSLC_NUM_SLICES*BSLC_LA_W-1:0] ev_ecc_line;
   wire [BSLC_NUM_SLICES*SYN_W-1:0] ev_ecc_syndrome;
+  wire [BSLC_NUM_SLICES-1:0] ev_ecc_refetch;
+  wire [BSLC_NUM_SLICES-1:0] ev_refetch_err;
   wire [BSLC_NUM_SLICES-1:0] ev_wb_err;
   wire [BSLC_NUM_SLICES-1:0] ev_poison_ovf;
   wire [BSLC_NUM_SLICES-1:0] ev_fill_loss;
@@ -582,6 +584,8 @@ module bslc_top (
           .ev_ecc_line_valid(ev_ecc_line_valid[s]),
           .ev_ecc_line(ev_ecc_line[s*BSLC_LA_W+:BSLC_LA_W]),
           .ev_ecc_syndrome(ev_ecc_syndrome[s*SYN_W+:SYN_W]),
+          .ev_ecc_refetch(ev_ecc_refetch[s]),
+          .ev_refetch_err(ev_refetch_err[s]),
           .ev_wb_err(ev_wb_err[s]),
           .ev_poison_ovf(ev_poison_ovf[s]),
           .ev_fill_loss(ev_fill_loss[s]),
@@ -770,6 +774,8 @@ module bslc_top (
       .ev_ecc_line_valid(ev_ecc_line_valid),
       .ev_ecc_line(ev_ecc_line),
       .ev_ecc_syndrome(ev_ecc_syndrome),
+      .ev_ecc_refetch(ev_ecc_refetch),
+      .ev_refetch_err(ev_refetch_err),
       .ev_wb_err(ev_wb_err),
       .ev_poison_ovf(ev_poison_ovf),
       .ev_fill_loss(ev_fill_loss),

@@ -69,6 +69,8 @@ module tb_regs;
   logic [NS-1:0] ev_ecc_line_valid;
   logic [NS*34-1:0] ev_ecc_line;
   logic [NS*8-1:0] ev_ecc_syndrome;
+  logic [NS-1:0] ev_ecc_refetch;
+  logic [NS-1:0] ev_refetch_err;
   logic [NS-1:0] ev_wb_err;
   logic [NS-1:0] ev_poison_ovf;
   logic [NS-1:0] ev_fill_loss;
@@ -141,6 +143,8 @@ module tb_regs;
       .ev_ecc_line_valid (ev_ecc_line_valid),
       .ev_ecc_line       (ev_ecc_line),
       .ev_ecc_syndrome   (ev_ecc_syndrome),
+      .ev_ecc_refetch    (ev_ecc_refetch),
+      .ev_refetch_err    (ev_refetch_err),
       .ev_wb_err         (ev_wb_err),
       .ev_poison_ovf     (ev_poison_ovf),
       .ev_fill_loss      (ev_fill_loss),
@@ -191,6 +195,8 @@ module tb_regs;
       .ev_ecc_line_valid (ev_ecc_line_valid),
       .ev_ecc_line       (ev_ecc_line),
       .ev_ecc_syndrome   (ev_ecc_syndrome),
+      .ev_ecc_refetch    (ev_ecc_refetch),
+      .ev_refetch_err    (ev_refetch_err),
       .ev_wb_err         (ev_wb_err),
       .ev_poison_ovf     (ev_poison_ovf),
       .ev_fill_loss      (ev_fill_loss),
@@ -1064,6 +1070,57 @@ module tb_regs;
     wr(12'h020, 32'h7F);
   endtask
 
+  // A refetched clean line counts as uncorrectable and sets ECC_CORR status.
+  // A failed refetch sets ECC_UNCORR status and counts nothing more.
+  task automatic test_refetch_status();
+    logic [31:0] corr_before;
+    logic [31:0] uncorr_before;
+    wr(12'h058, 32'h0);
+    wr(12'h020, 32'h7F);
+    rd(12'h050, corr_before);
+    rd(12'h054, uncorr_before);
+
+    @(posedge clk);
+    ev_ecc_valid   <= 4'b0010;
+    ev_ecc_uncorr  <= 4'b0010;
+    ev_ecc_array   <= {4{2'd1}};
+    ev_ecc_refetch <= 4'b0010;
+    @(posedge clk);
+    ev_ecc_valid   <= '0;
+    ev_ecc_uncorr  <= '0;
+    ev_ecc_refetch <= '0;
+    settle();
+    expect_rd(12'h020, 32'h1 << 5, "IRQ_STATUS after a refetched clean line");
+    expect_rd(12'h054, uncorr_before + 32'd1, "ECC_UNCORR after a refetched clean line");
+    expect_rd(12'h050, corr_before, "ECC_CORR after a refetched clean line");
+    wr(12'h020, 32'h7F);
+
+    @(posedge clk);
+    ev_refetch_err <= 4'b1000;
+    @(posedge clk);
+    ev_refetch_err <= '0;
+    settle();
+    expect_rd(12'h020, 32'h1, "IRQ_STATUS after a failed refetch");
+    expect_rd(12'h054, uncorr_before + 32'd1, "ECC_UNCORR after a failed refetch");
+    wr(12'h020, 32'h7F);
+
+    // a refetch in slice 0 beside a lost line in slice 2 sets both bits
+    @(posedge clk);
+    ev_ecc_valid   <= 4'b0101;
+    ev_ecc_uncorr  <= 4'b0101;
+    ev_ecc_refetch <= 4'b0001;
+    @(posedge clk);
+    ev_ecc_valid   <= '0;
+    ev_ecc_uncorr  <= '0;
+    ev_ecc_refetch <= '0;
+    ev_ecc_array   <= '0;
+    settle();
+    expect_rd(12'h020, 32'h21, "IRQ_STATUS after a refetch and a loss together");
+    expect_rd(12'h054, uncorr_before + 32'd3, "ECC_UNCORR after a refetch and a loss together");
+    wr(12'h058, 32'h0);
+    wr(12'h020, 32'h7F);
+  endtask
+
   // MAIN SEQUENCE
   // Inputs get their idle values after time 0, so every combinational block
   // of the unit sees an event.
@@ -1097,6 +1154,8 @@ module tb_regs;
     ev_ecc_line_valid = '0;
     ev_ecc_line = '0;
     ev_ecc_syndrome = '0;
+    ev_ecc_refetch = '0;
+    ev_refetch_err = '0;
     ev_wb_err = '0;
     ev_poison_ovf = '0;
     ev_fill_loss = '0;
@@ -1147,6 +1206,7 @@ module tb_regs;
     test_counters();
     test_ecc_log();
     test_ecc_loc();
+    test_refetch_status();
     test_build();
     $display("checked %0d registers", table_regs.size());
     if (errors == 0) $display("TEST PASSED tb_regs");

@@ -52,6 +52,7 @@ module tb_sctl_harness #(
   logic               sctl_dop_dirty;
   logic [        3:0] sctl_dop_part;
   logic [        1:0] sctl_dop_resp;
+  logic               sctl_dop_write;
   logic               sdat_dop_credit = 1'b0;
   logic               sctl_fetch_valid;
   logic [        5:0] sctl_fetch_mshr;
@@ -118,6 +119,7 @@ module tb_sctl_harness #(
       .sctl_dop_dirty        (sctl_dop_dirty),
       .sctl_dop_part         (sctl_dop_part),
       .sctl_dop_resp         (sctl_dop_resp),
+      .sctl_dop_write        (sctl_dop_write),
       .sdat_dop_credit       (sdat_dop_credit),
       .sctl_fetch_valid      (sctl_fetch_valid),
       .sctl_fetch_mshr       (sctl_fetch_mshr),
@@ -453,6 +455,8 @@ module tb_sctl_harness #(
       model_misses++;
       if (!dop_v || kind != DOP_RD_ERR || resp != 2'd2 || fetch_v)
         fail($sformatf("poisoned line %h not answered with an error", r.tag));
+      else if (sctl_dop_write !== r.write)
+        fail($sformatf("error answer for %h has write flag %b", r.tag, sctl_dop_write));
     end else if (r.alloc) begin
       int loc;
       bit occupied;

@@ -85,6 +85,8 @@ module tb_slice_smoke;
   logic             ev_ecc_line_valid;
   logic [     33:0] ev_ecc_line;
   logic [      7:0] ev_ecc_syndrome;
+  logic             ev_ecc_refetch;
+  logic             ev_refetch_err;
   logic             ev_wb_err;
   logic             ev_poison_ovf;
   logic             ev_fill_loss;
@@ -167,6 +169,8 @@ module tb_slice_smoke;
       .ev_ecc_line_valid (ev_ecc_line_valid),
       .ev_ecc_line       (ev_ecc_line),
       .ev_ecc_syndrome   (ev_ecc_syndrome),
+      .ev_ecc_refetch    (ev_ecc_refetch),
+      .ev_refetch_err    (ev_refetch_err),
       .ev_wb_err         (ev_wb_err),
       .ev_poison_ovf     (ev_poison_ovf),
       .ev_fill_loss      (ev_fill_loss),

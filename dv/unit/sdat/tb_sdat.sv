@@ -43,6 +43,7 @@ module tb_sdat;
   logic sctl_dop_dirty;
   logic [3:0] sctl_dop_part;
   logic [1:0] sctl_dop_resp;
+  logic sctl_dop_write;
   logic sdat_dop_credit;
   logic sctl_fetch_valid;
   logic [5:0] sctl_fetch_mshr;
@@ -75,6 +76,8 @@ module tb_sdat;
   logic ev_ecc_line_valid;
   logic [33:0] ev_ecc_line;
   logic [7:0] ev_ecc_syndrome;
+  logic ev_ecc_refetch;
+  logic ev_refetch_err;
   logic ev_wb_err;
   logic ev_fill_loss;
   logic awvalid, awready, awlock, wvalid, wready, wlast, bvalid, bready;
@@ -112,6 +115,7 @@ module tb_sdat;
       .sctl_dop_dirty        (sctl_dop_dirty),
       .sctl_dop_part         (sctl_dop_part),
       .sctl_dop_resp         (sctl_dop_resp),
+      .sctl_dop_write        (sctl_dop_write),
       .sdat_dop_credit       (sdat_dop_credit),
       .sctl_fetch_valid      (sctl_fetch_valid),
       .sctl_fetch_mshr       (sctl_fetch_mshr),
@@ -144,6 +148,8 @@ module tb_sdat;
       .sdat_ev_ecc_line_valid(ev_ecc_line_valid),
       .sdat_ev_ecc_line      (ev_ecc_line),
       .sdat_ev_ecc_syndrome  (ev_ecc_syndrome),
+      .sdat_ev_ecc_refetch   (ev_ecc_refetch),
+      .sdat_ev_refetch_err   (ev_refetch_err),
       .sdat_ev_wb_err        (ev_wb_err),
       .sdat_ev_fill_loss     (ev_fill_loss),
       .sl_m_awvalid          (awvalid),
@@ -258,6 +264,8 @@ module tb_sdat;
   longint cyc;
   int n_rsp, n_ack, n_done, n_poison, ev_corr, ev_uncorr, n_wb_err, n_fill_loss;
   int n_retired;
+  int n_refetch_ev, n_refetch_err;
+  longint done_at[MSHRS];
   int last_ev_loc;
   bit [33:0] last_ev_line;
   int errors;
@@ -331,6 +339,7 @@ module tb_sdat;
         if (sdat_mshr_done_resp != m_exp[m])
           fail($sformatf("MSHR %0d done resp %0d, expected %0d", m, sdat_mshr_done_resp, m_exp[m]));
         release_m    = m;
+        done_at[m]   = cyc;
         release_fail = sdat_mshr_done_resp != OKAY;
       end
     end
@@ -354,6 +363,9 @@ module tb_sdat;
       last_ev_line = ev_ecc_line;
     end
     if (u_dut.u_data_ram0.en && u_dut.u_data_ram0.we) flipped[u_dut.u_data_ram0.addr] = 0;
+    if (ev_ecc_refetch && !(ev_ecc_valid && ev_ecc_uncorr)) fail("refetch flag without its event");
+    if (ev_ecc_valid && ev_ecc_refetch) n_refetch_ev++;
+    if (ev_refetch_err) n_refetch_err++;
     if (ev_wb_err) n_wb_err++;
     if (ev_fill_loss) n_fill_loss++;
     if (dop_credits > DOP_DEPTH || wd_credits > WD_LINES || wbt_credits > WBTS - 1)
@@ -465,6 +477,7 @@ module tb_sdat;
     sctl_dop_dirty = dirty;
     sctl_dop_part  = 4'd3;
     sctl_dop_resp  = resp;
+    sctl_dop_write = 0;
     dop_credits--;
     if (kind == VICTIM_RD || kind == WR_AROUND) wbt_credits--;
   endtask
@@ -607,14 +620,12 @@ module tb_sdat;
       end
       cycle();
     end else begin
+      // A failed write-around is answered on B and changes neither memory nor
+      // the poisoned lines.
       id = take_id(0, 0, failing ? SLVERR : OKAY, 0);
       drive_dop(WR_AROUND, 0, slot, id, 0, line_tag[l], 0, OKAY);
-      golden[l] = merge(golden[l], data, mask);
-      if (failing) begin
-        u_mem.fail_wr[la_of(line_tag[l])]++;
-        exp_poison[line_tag[l]]++;
-        lost[l] = 1;
-      end
+      if (failing) u_mem.fail_wr[la_of(line_tag[l])]++;
+      else golden[l] = merge(golden[l], data, mask);
       cycle();
     end
   endtask
@@ -624,6 +635,17 @@ module tb_sdat;
     wait_res(1, 0, 0, 0);
     id = take_id(1, 0, SLVERR, 0);
     drive_dop(RD_ERR, 0, 0, id, 0, line_tag[l], 0, SLVERR);
+    cycle();
+  endtask
+
+  // A partial write of a poisoned line, answered on the ack channel
+  task automatic op_rderr_write(int l);
+    int id, slot;
+    wait_res(1, 1, 0, 0);
+    stage_write(rand_line(), 64'h0000_0000_FFFF_0000, slot);
+    id = take_id(0, 0, SLVERR, 0);
+    drive_dop(RD_ERR, 0, slot, id, 0, line_tag[l], 0, SLVERR);
+    sctl_dop_write = 1;
     cycle();
   endtask
 
@@ -718,14 +740,16 @@ module tb_sdat;
       int r = $urandom_range(99);
       bit alloc = $urandom_range(99) < 85;
       if (lost[l]) begin
-        op_rderr(l);
+        if ($urandom_range(1)) op_rderr(l);
+        else op_rderr_write(l);
         continue;
       end
       if (r < 40) op_read(l, alloc, where[l] < 0 && $urandom_range(99) < fill_err_pct);
       else if (r < 80)
         op_write(l, rand_line(), rand_mask(), alloc, where[l] < 0 && $urandom_range(99
                  ) < (alloc ? fill_err_pct : wb_err_pct));
-      else if (r < 84) op_rderr(l);
+      else if (r < 82) op_rderr(l);
+      else if (r < 84) op_rderr_write(l);
       else if (r < 92)
         op_evict(loc_map[$urandom_range(loc_pool-1)], $urandom_range(99) < wb_err_pct);
       else idle($urandom_range(3));
@@ -877,7 +901,10 @@ module tb_sdat;
     drain();
     if (u_mem.refetch_count != refetch_before + 1) fail("clean double error was not refetched");
     if (ev_uncorr == unc_before) fail("clean double error was not logged");
-    if (last_ev_loc != 9 || last_ev_line != la_of(line_tag[40])) fail("event location or line");
+    if (last_ev_loc != (9 | 1 << 14) || last_ev_line != la_of(line_tag[40]))
+      fail($sformatf("event location %h or line", last_ev_loc));
+    if (n_refetch_ev != 1) fail($sformatf("%0d refetch events, expected 1", n_refetch_ev));
+    if (n_refetch_err != 0) fail("refetch error reported for a good refetch");
 
     // A refetch that fails answers the read with an error, and the next read refetches again
     make_resident(41, 10, 0);
@@ -890,6 +917,9 @@ module tb_sdat;
     op_read(41, 1, 0);
     drain();
     if (u_mem.refetch_count != refetch_before + 3) fail("failed refetch was not retried");
+    if (n_refetch_err != 1)
+      fail($sformatf("%0d refetch errors reported, expected 1", n_refetch_err));
+    if (last_ev_loc != 10) fail($sformatf("beat 0 event location %h", last_ev_loc));
   endtask
 
   // Double errors in a dirty line, met by reads, partial writes and the victim read
@@ -939,6 +969,82 @@ module tb_sdat;
     force_loc = 14;
     op_read(62, 1, 0);
     force_loc = -1;
+    drain();
+  endtask
+
+  // Error answers that must not leak a resource or poison a line
+  task automatic test_error_answers();
+    int wb_err_before = n_wb_err;
+    int poison_before = n_poison;
+    int acks_before = n_ack;
+
+    // partial writes of a poisoned line, back to back, with reads between
+    for (int k = 0; k < 40; k++) begin
+      if (k % 3 == 2) op_rderr(85);
+      else op_rderr_write(85);
+    end
+    drain();
+    if (n_ack - acks_before != 27)
+      fail($sformatf("%0d error acks, expected 27", n_ack - acks_before));
+
+    // failed write-around, then a read of memory
+    op_write(86, rand_line(), 64'h0000_FFFF_0000_0000, 0, 1);
+    drain();
+    if (n_poison != poison_before) fail("failed write-around poisoned its line");
+    if (n_wb_err != wb_err_before) fail("failed write-around reported a writeback error");
+    if (sdat_wbt_valid != 0) fail("failed write-around left its tracker");
+    op_read(86, 0, 0);
+    op_read(86, 1, 0);
+    drain();
+  endtask
+
+  // Two failed fills with merged bytes, the first write-out B held back. The
+  // fill whose data returns first writes out first.
+  task automatic test_errout_busy();
+    int aw0 = u_mem.errout_aw_at.size();
+    int b0 = u_mem.errout_b_at.size();
+    int line[2] = '{80, 81};
+    int mshr[2] = '{-1, -1};
+    longint unlocked_at[2] = '{-1, -1};
+    int first;
+    int n = 0;
+    u_mem.errout_b_delay = 300;
+    force_loc = 30;
+    op_write(line[0], rand_line(), 64'h0000_0000_00FF_FF00, 1, 1);
+    force_loc = 31;
+    op_write(line[1], rand_line(), 64'h0F00_0000_0000_00F0, 1, 1);
+    force_loc = -1;
+    for (int k = 0; k < 2; k++)
+      for (int m = 0; m < MSHRS; m++) if (m_busy[m] && m_line[m] == line[k]) mshr[k] = m;
+    if (mshr[0] < 0 || mshr[1] < 0) fail("failed fills have no MSHR");
+
+    while (u_mem.errout_b_at.size() < b0 + 2) begin
+      for (int k = 0; k < 2; k++)
+      if (unlocked_at[k] < 0 && !line_locked(line[k])) unlocked_at[k] = cyc;
+      cycle();
+      if (++n > 5000) begin
+        fail("write-outs did not finish");
+        break;
+      end
+    end
+    drain();
+    if (u_mem.errout_aw_at.size() != aw0 + 2 || u_mem.errout_b_at.size() != b0 + 2)
+      fail("expected two write-outs");
+    else if (mshr[0] >= 0 && mshr[1] >= 0) begin
+      first = done_at[mshr[0]] < done_at[mshr[1]] ? 0 : 1;
+      if (u_mem.errout_b_at[b0] - u_mem.errout_aw_at[aw0] < 200) fail("first B was not delayed");
+      if (u_mem.errout_aw_at[aw0+1] <= u_mem.errout_b_at[b0])
+        fail("second write-out sent before the first B");
+      if (done_at[mshr[1-first]] <= u_mem.errout_b_at[b0])
+        fail("second failed fill finished before the first write-out B");
+      // the cycle counters of the testbench and the memory model advance together
+      if (unlocked_at[first] >= 0 && unlocked_at[first] <= u_mem.errout_b_at[b0])
+        fail("first line unlocked before its write-out B");
+      if (unlocked_at[1-first] >= 0 && unlocked_at[1-first] <= u_mem.errout_b_at[b0+1])
+        fail("second line unlocked before its write-out B");
+    end
+    op_read(line[0], 1, 0);
+    op_read(line[1], 1, 0);
     drain();
   endtask
 
@@ -1123,6 +1229,8 @@ module tb_sdat;
       "sdat_clean_double": test_clean_double();
       "sdat_dirty_double": test_dirty_double();
       "sdat_single": test_single();
+      "sdat_error_answers": test_error_answers();
+      "sdat_errout_busy": test_errout_busy();
       "sdat_perf": test_perf();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

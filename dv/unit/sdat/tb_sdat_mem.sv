@@ -42,6 +42,7 @@ module tb_sdat_mem #(
   int w_ready_pct = 70;
   int rd_err_pct = 0;
   int wr_err_pct = 0;
+  int errout_b_delay = 0;  // one-shot B delay of the next write-out
 
   // IMAGE AND INJECTION
   bit [511:0] image[bit [33:0]];
@@ -54,6 +55,8 @@ module tb_sdat_mem #(
   int refetch_count;
   int errout_count;
   int r_busy_cycles;
+  longint errout_aw_at[$];
+  longint errout_b_at[$];
   int cycles;
 
   function automatic bit [511:0] init_line(bit [33:0] la);
@@ -172,7 +175,10 @@ module tb_sdat_mem #(
       w.la = awaddr[39:6];
       aw_q.push_back(w);
       aw_count++;
-      if (awid == 8'h41) errout_count++;
+      if (awid == 8'h41) begin
+        errout_count++;
+        errout_aw_at.push_back(cycles);
+      end
     end
     wready = ($urandom_range(99) < w_ready_pct);
     if (wvalid && wready) begin
@@ -186,6 +192,10 @@ module tb_sdat_mem #(
       w.data = {b1[255:0], b0[255:0]};
       w.strb = {b1[287:256], b0[287:256]};
       w.due  = cycles + lat();
+      if (w.id == 8'h41 && errout_b_delay > 0) begin
+        w.due = cycles + errout_b_delay;
+        errout_b_delay = 0;
+      end
       w.resp = pick_wr_resp(w.la);
       b_q.push_back(w);
     end
@@ -202,6 +212,7 @@ module tb_sdat_mem #(
         bvalid = 1;
         bid = b_q[n].id;
         bresp = b_q[n].resp;
+        if (b_q[n].id == 8'h41) errout_b_at.push_back(cycles);
         if (b_q[n].resp == 2'b00) begin
           bit [511:0] v = peek(b_q[n].la);
           for (int i = 0; i < 64; i++) if (b_q[n].strb[i]) v[8*i+:8] = b_q[n].data[8*i+:8];

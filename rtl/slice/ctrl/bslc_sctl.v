@@ -42,6 +42,7 @@ module bslc_sctl #(
     output        sctl_dop_dirty,
     output [ 3:0] sctl_dop_part,
     output [ 1:0] sctl_dop_resp,
+    output        sctl_dop_write,
     input         sdat_dop_credit,
 
     // fetch channel
@@ -500,9 +501,9 @@ module bslc_sctl #(
   wire               sctl_mshr_install_s8;
   wire               sctl_pass_release_s8;
   wire               sctl_q1_valid_s8;
-  wire [       81:0] sctl_q1_s8;
+  wire [       82:0] sctl_q1_s8;
   wire               sctl_q2_valid_s8;
-  wire [       81:0] sctl_q2_s8;
+  wire [       82:0] sctl_q2_s8;
   wire               sctl_retry_push_s8;
   wire               sctl_retry_new_s8;
   wire [        4:0] sctl_retry_slot_s8;
@@ -714,7 +715,7 @@ module bslc_sctl #(
 
   // S8 DATA-OP QUEUE
   wire        dopq_out_valid;
-  wire [81:0] dopq_out;
+  wire [82:0] dopq_out;
 
   bslc_sctl_dopq u_dopq (
       .clk             (clk),
@@ -741,6 +742,7 @@ module bslc_sctl #(
   assign sctl_dop_dirty     = dopq_out[SCTL_Q_DIRTY_BIT];
   assign sctl_dop_part      = dopq_out[SCTL_Q_PART_LSB+:4];
   assign sctl_dop_resp      = dopq_out[SCTL_Q_RESP_LSB+:2];
+  assign sctl_dop_write     = dopq_out[SCTL_Q_WRITE_BIT];
   assign sctl_fetch_valid   = dopq_out_valid && dopq_out[SCTL_Q_FETCH_BIT];
   assign sctl_fetch_mshr    = dopq_out[SCTL_Q_MSHR_LSB+:6];
   assign sctl_fetch_tag     = dopq_out[SCTL_Q_TAG_LSB+:32];

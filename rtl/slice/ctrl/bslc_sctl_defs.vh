@@ -55,7 +55,8 @@ localparam SCTL_Q_INSTALL_BIT = 78;
 localparam SCTL_Q_FWD_BIT     = 79;
 localparam SCTL_Q_MERGE_BIT   = 80;
 localparam SCTL_Q_LOCK_BIT    = 81;   // the op allocates a writeback tracker for tag
-localparam SCTL_Q_W           = 82;
+localparam SCTL_Q_WRITE_BIT   = 82;   // the request is a write
+localparam SCTL_Q_W           = 83;
 localparam SCTL_Q_DEPTH       = 16;
 
 // PIPELINE

@@ -54,9 +54,9 @@ module bslc_sctl_lookup #(
     output reg             sctl_mshr_install_s8,
     output reg             sctl_pass_release_s8,
     output reg             sctl_q1_valid_s8,
-    output reg [     81:0] sctl_q1_s8,
+    output reg [     82:0] sctl_q1_s8,
     output reg             sctl_q2_valid_s8,
-    output reg [     81:0] sctl_q2_s8,
+    output reg [     82:0] sctl_q2_s8,
     output reg             sctl_retry_push_s8,
     output reg             sctl_retry_new_s8,
     output reg [      4:0] sctl_retry_slot_s8,
@@ -242,7 +242,7 @@ module bslc_sctl_lookup #(
     end
   endfunction
 
-  function [81:0] make_q;
+  function [SCTL_Q_W-1:0] make_q;
     input dop;
     input [2:0] kind;
     input [3:0] way;
@@ -264,6 +264,7 @@ module bslc_sctl_lookup #(
     begin
       loc = {{(10 - ROW_W) {1'b0}}, way, row};
       make_q = {
+        1'b0,
         lock,
         merge,
         fwd,
@@ -299,9 +300,9 @@ module bslc_sctl_lookup #(
   reg               lk_mshr_alloc;
   reg               lk_mshr_install;
   reg               lk_q1_valid;
-  reg [       81:0] lk_q1;
+  reg [       82:0] lk_q1;
   reg               lk_q2_valid;
-  reg [       81:0] lk_q2;
+  reg [       82:0] lk_q2;
   reg               lk_poison_clear;
   reg               lk_pass_release;
 
@@ -320,9 +321,9 @@ module bslc_sctl_lookup #(
     lk_mshr_alloc   = 1'b0;
     lk_mshr_install = 1'b0;
     lk_q1_valid     = 1'b0;
-    lk_q1           = 82'd0;
+    lk_q1           = 83'd0;
     lk_q2_valid     = 1'b0;
-    lk_q2           = 82'd0;
+    lk_q2           = 83'd0;
     lk_poison_clear = 1'b0;
     lk_pass_release = 1'b0;
 
@@ -382,6 +383,7 @@ module bslc_sctl_lookup #(
         1'b0,
         1'b0
       );
+      lk_q2[SCTL_Q_WRITE_BIT] = lk_write;
     end else if (lk_hit) begin
       // HIT
       lk_ev_hit       = 1'b1;

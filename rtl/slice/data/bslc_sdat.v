@@ -28,6 +28,7 @@ module bslc_sdat #(
     input         sctl_dop_dirty,
     input  [ 3:0] sctl_dop_part,
     input  [ 1:0] sctl_dop_resp,
+    input         sctl_dop_write,
     output        sdat_dop_credit,
 
     // FETCH CHANNEL
@@ -68,6 +69,8 @@ module bslc_sdat #(
     output        sdat_ev_ecc_line_valid,
     output [33:0] sdat_ev_ecc_line,
     output [ 7:0] sdat_ev_ecc_syndrome,
+    output        sdat_ev_ecc_refetch,
+    output        sdat_ev_refetch_err,
     output        sdat_ev_wb_err,
     output        sdat_ev_fill_loss,
 
@@ -254,6 +257,7 @@ module bslc_sdat #(
 
   // DATA-OP QUEUE
   wire [BSLC_DQ_W-1:0] dq_push_entry = {
+    sctl_dop_write,
     trk_alloc_idx,
     sctl_dop_resp,
     sctl_dop_dirty,
@@ -387,6 +391,7 @@ module bslc_sdat #(
   reg [7:0] s3_single_q;
   reg [7:0] s3_double_q;
   reg [7:0] s3_syndrome_q;
+  reg s3_beat_q;
 
   // RESPONSE FIFO STATE
   wire rsp_empty;
@@ -432,12 +437,13 @@ module bslc_sdat #(
   wire hd_mload = hd_kind == BSLC_DOP_MSHR_LOAD;
   wire hd_around = hd_kind == BSLC_DOP_WR_AROUND;
   wire hd_rderr = hd_kind == BSLC_DOP_RD_ERR;
+  wire hd_rderr_wr = hd_rderr && dq_head[BSLC_DQ_WRITE_BIT];
   wire hd_ramrd = hd_rd || hd_merge || hd_victim;
   wire hd_wloc = hd_full || hd_merge;
-  wire hd_rsp = hd_rd || hd_rderr;
+  wire hd_rsp = hd_rd || (hd_rderr && !hd_rderr_wr);
   wire hd_wbe = hd_victim || hd_around;
-  wire hd_ack = hd_full || hd_merge || hd_mload;
-  wire hd_wdb = hd_full || hd_merge || hd_mload || hd_around;
+  wire hd_ack = hd_full || hd_merge || hd_mload || hd_rderr_wr;
+  wire hd_wdb = hd_full || hd_merge || hd_mload || hd_around || hd_rderr_wr;
 
   // SAME-LOCATION INTERLOCK
   // A correction write-back is known only from stage 4 on. The younger reads
@@ -474,6 +480,7 @@ module bslc_sdat #(
   assign fill_entry[BSLC_DQ_DIRTY_BIT]    = 1'b0;
   assign fill_entry[BSLC_DQ_RESP_LSB+:2]  = cand_resp;
   assign fill_entry[BSLC_DQ_TRK_LSB+:6]   = 6'd0;
+  assign fill_entry[BSLC_DQ_WRITE_BIT]    = 1'b0;
 
   wire [BSLC_DQ_W-1:0] refill_entry;
   assign refill_entry[BSLC_DQ_KIND_LSB+:3]  = 3'd0;
@@ -486,6 +493,7 @@ module bslc_sdat #(
   assign refill_entry[BSLC_DQ_DIRTY_BIT]    = 1'b0;
   assign refill_entry[BSLC_DQ_RESP_LSB+:2]  = 2'd0;
   assign refill_entry[BSLC_DQ_TRK_LSB+:6]   = 6'd0;
+  assign refill_entry[BSLC_DQ_WRITE_BIT]    = 1'b0;
 
   wire [BSLC_DQ_W-1:0] dop_entry;
   assign dop_entry[BSLC_DQ_DIRTY_BIT-1:0]           = dq_head[BSLC_DQ_DIRTY_BIT-1:0];
@@ -625,7 +633,10 @@ module bslc_sdat #(
                             (s2_kind == BSLC_DOP_RD_HIT || s2_kind == BSLC_DOP_WR_MERGE) &&
                             |s2_double;
 
+  // The reported word is the lowest failing one, uncorrectable first, and
+  // words 4 to 7 sit in beat 1.
   reg [7:0] s2_syndrome;
+  wire s2_beat = (|s2_double) ? ~|s2_double[3:0] : ~|s2_single[3:0];
   always @(*) begin
     s2_syndrome = 8'd0;
     for (i = 7; i >= 0; i = i - 1) begin
@@ -669,6 +680,7 @@ module bslc_sdat #(
       s3_single_q   <= 8'd0;
       s3_double_q   <= 8'd0;
       s3_syndrome_q <= 8'd0;
+      s3_beat_q     <= 1'b0;
     end else begin
       s3_valid_q    <= s2_valid_q && !squash;
       s3_op_q       <= s2_op_out;
@@ -677,6 +689,7 @@ module bslc_sdat #(
       s3_single_q   <= s2_single;
       s3_double_q   <= s2_double;
       s3_syndrome_q <= s2_syndrome;
+      s3_beat_q     <= s2_beat;
     end
   end
 
@@ -842,7 +855,12 @@ module bslc_sdat #(
   // WRITE ACKNOWLEDGES
   assign ack3 = live3 && s3_op_q[PW_ACK];
 
-  wire [1:0] ack3_resp = (s3_merge && s3_rmw_bad) ? BSLC_RESP_SLVERR : BSLC_RESP_OKAY;
+  reg [1:0] ack3_resp;
+  always @(*) begin
+    if (s3_rderr) ack3_resp = s3_resp;
+    else if (s3_merge && s3_rmw_bad) ack3_resp = BSLC_RESP_SLVERR;
+    else ack3_resp = BSLC_RESP_OKAY;
+  end
 
   assign sl_ack_valid = ack3 || wb_ack_valid;
   assign sl_ack_meta[BSLC_ACK_PORT_LSB+:2] = ack3 ? s3_op_q[BSLC_DQ_PORT_LSB+:2] : wb_ack_port;
@@ -864,10 +882,12 @@ module bslc_sdat #(
   assign sdat_ev_ecc_valid      = s3_valid_q && (s3_single_any || s3_double_any);
   assign sdat_ev_ecc_uncorr     = s3_double_any;
   assign sdat_ev_ecc_array      = BSLC_ARR_DATA;
-  assign sdat_ev_ecc_loc        = {2'b00, s3_loc};
+  assign sdat_ev_ecc_loc        = {1'b0, s3_beat_q, s3_loc};
   assign sdat_ev_ecc_line_valid = 1'b1;
   assign sdat_ev_ecc_line       = s3_line_addr;
   assign sdat_ev_ecc_syndrome   = s3_syndrome_q;
+  assign sdat_ev_ecc_refetch    = s3_refetch_q;
+  assign sdat_ev_refetch_err    = rf_state_q == RF_WAIT && rf_line_valid && rf_resp[1];
 
   // REFETCH OF A CLEAN LINE
   assign rf_ar_valid            = rf_state_q == RF_AR;

@@ -28,7 +28,8 @@ localparam BSLC_DQ_TAG_LSB   = 37;
 localparam BSLC_DQ_DIRTY_BIT = 69;
 localparam BSLC_DQ_RESP_LSB  = 70;
 localparam BSLC_DQ_TRK_LSB   = 72;
-localparam BSLC_DQ_W         = 78;
+localparam BSLC_DQ_WRITE_BIT = 78;   // an error answer goes to a write
+localparam BSLC_DQ_W         = 79;
 
 // FETCH RECORD KEPT IN RAM PER MSHR
 localparam BSLC_FR_TAG_LSB     = 0;

@@ -188,9 +188,11 @@ module bslc_sdat_wbuf #(
   assign ack_token    = trk_token_q[bh_trk];
   assign ack_resp     = bh_resp;
   assign b_wait       = !bq_empty && bh_block;
-  assign poison_valid = drop_valid || (b_pop && bh_err);
+  // A failed write-around answers its requester on B and lost no cached data,
+  // so its line is not poisoned.
+  assign poison_valid = drop_valid || (b_pop && bh_err && !bh_ack);
   assign poison_tag   = drop_valid ? trk_tag_q[drop_trk] : trk_tag_q[bh_trk];
-  assign ev_wb_err    = b_pop && bh_err && !bh_eo;
+  assign ev_wb_err    = b_pop && bh_err && !bh_eo && !bh_ack;
   assign ev_fill_loss = b_pop && bh_err && bh_eo;
 
   // LINE-DATA ENTRY STATE
