@@ -1,0 +1,327 @@
+module bslc_axi_mem_bfm #(
+    parameter int PORT  = 0,
+    parameter int MSHRS = 64,
+    parameter int WBTS  = 64
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic [  7:0] awid,
+    input  logic [ 39:0] awaddr,
+    input  logic [  7:0] awlen,
+    input  logic [  2:0] awsize,
+    input  logic [  1:0] awburst,
+    input  logic         awlock,
+    input  logic [  3:0] awcache,
+    input  logic [  2:0] awprot,
+    input  logic [  3:0] awqos,
+    input  logic         awvalid,
+    output logic         awready,
+    input  logic [255:0] wdata,
+    input  logic [ 31:0] wstrb,
+    input  logic         wlast,
+    input  logic         wvalid,
+    output logic         wready,
+    output logic [  7:0] bid,
+    output logic [  1:0] bresp,
+    output logic         bvalid,
+    input  logic         bready,
+    input  logic [  7:0] arid,
+    input  logic [ 39:0] araddr,
+    input  logic [  7:0] arlen,
+    input  logic [  2:0] arsize,
+    input  logic [  1:0] arburst,
+    input  logic         arlock,
+    input  logic [  3:0] arcache,
+    input  logic [  2:0] arprot,
+    input  logic [  3:0] arqos,
+    input  logic         arvalid,
+    output logic         arready,
+    output logic [  7:0] rid,
+    output logic [255:0] rdata,
+    output logic [  1:0] rresp,
+    output logic         rlast,
+    output logic         rvalid,
+    input  logic         rready
+);
+  import bslc_tb_pkg::*;
+
+  typedef struct {
+    bit [7:0] id;
+    addr_t addr;
+    bit [7:0] len;
+    bit [2:0] size;
+    bit [1:0] burst;
+    longint unsigned t_ready;
+    bit [1:0] resp;
+    bit [255:0] data[$];
+    bit [31:0] strb[$];
+  } burst_t;
+
+  burst_t rd_pend[$];
+  burst_t aw_pend[$];
+  burst_t wr_pend[$];
+  burst_t cur_r;
+  int ar_low;
+  int aw_low;
+  int w_low;
+
+  // READY is never low for more than 16 cycles in a row while VALID is high
+  function automatic bit ready_draw(int pct, bit valid, ref int low);
+    bit r;
+    r = $urandom_range(99) < pct || low >= 15;
+    if (valid && !r) low++;
+    else low = 0;
+    return r;
+  endfunction
+  int r_beat;
+  bit r_busy;
+
+  function automatic int jitter();
+    if (dn_jitter <= 0) return 0;
+    return $urandom_range(dn_jitter);
+  endfunction
+
+  function automatic bit slice_id(bit [7:0] id);
+    return id != MID_PASS;
+  endfunction
+
+  function automatic bit write_open(la_t la);
+    foreach (wr_pend[i]) if (slice_id(wr_pend[i].id) && wr_pend[i].addr[39:6] == la) return 1;
+    foreach (aw_pend[i]) if (slice_id(aw_pend[i].id) && aw_pend[i].addr[39:6] == la) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit id_open(bit write, bit [7:0] id);
+    if (write) begin
+      foreach (wr_pend[i]) if (wr_pend[i].id == id) return 1;
+      foreach (aw_pend[i]) if (aw_pend[i].id == id) return 1;
+    end else begin
+      foreach (rd_pend[i]) if (rd_pend[i].id == id) return 1;
+      if (r_busy && cur_r.id == id && !(rvalid && rready && rlast)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void check_shape(bit write, bit [7:0] id, addr_t a, bit [7:0] len,
+                                      bit [2:0] size, bit [1:0] burst, bit lock,
+                                      bit [3:0] cache, bit [2:0] prot, bit [3:0] qos);
+    string dir;
+    dn_req_t l;
+    dir = write ? "AW" : "AR";
+    if (dn_log_en) begin
+      l.master = PORT;
+      l.write = write;
+      l.id = id;
+      l.addr = a;
+      l.len = len;
+      l.size = size;
+      l.burst = burst;
+      l.cache = cache;
+      l.prot = prot;
+      l.lock = lock;
+      l.qos = qos;
+      l.t = cycle;
+      dn_log.push_back(l);
+    end
+    if (verbose)
+      $display("[%0d] master %0d %s id %02x addr %010x len %0d size %0d burst %0d cache %0h", cycle,
+               PORT, dir, id, a, len, size, burst, cache);
+    if (lock) fail($sformatf("master %0d %s id %02x with AxLOCK set", PORT, dir, id));
+    if (!dn_strict || !slice_id(id)) return;
+    if (id_open(write, id))
+      fail($sformatf("master %0d %s id %02x reused while outstanding", PORT, dir, id));
+    if (cache != 4'b0011 || prot != 3'b000 || qos != 4'd0)
+      fail($sformatf("master %0d %s id %02x cache %0h prot %0h qos %0h, slice traffic uses 3/0/0",
+                     PORT, dir, id, cache, prot, qos));
+    if (write ? !(id < WBTS || id == MID_ERROUT) : !(id < MSHRS || id == MID_REFETCH))
+      fail($sformatf("master %0d %s id %02x outside the slice ID space", PORT, dir, id));
+    if (len != 1 || size != 5 || burst != INCR || a[5:0] != 0)
+      fail($sformatf("master %0d %s id %02x addr %010x len %0d size %0d burst %0d is not one line",
+                     PORT, dir, id, a, len, size, burst));
+    if (slice_of(a[39:6]) != PORT)
+      fail($sformatf("master %0d %s of line %09x that belongs to slice %0d", PORT, dir, a[39:6],
+                     slice_of(a[39:6])));
+    if (write_open(a[39:6]))
+      fail($sformatf("master %0d %s id %02x to line %09x while a write of it is open", PORT, dir,
+                     id, a[39:6]));
+  endfunction
+
+  function automatic void apply_write(burst_t w);
+    bit [31:0] lanes;
+    addr_t base;
+    addr_t a;
+    bit [511:0] line;
+    for (int k = 0; k <= int'(w.len); k++) begin
+      lanes = beat_lanes(w.addr, w.size, w.len, w.burst, k) & w.strb[k];
+      base = beat_addr(w.addr, w.size, w.len, w.burst, k) & ~addr_t'(31);
+      for (int b = 0; b < BEAT_BYTES; b++) begin
+        if (!lanes[b]) continue;
+        a = base + addr_t'(b);
+        line = mem_line(a[39:6]);
+        line[8*a[5:0]+:8] = w.data[k][8*b+:8];
+        mem_img[a[39:6]] = line;
+      end
+    end
+  endfunction
+
+  // pick a ready response that is the oldest of its ID, at random among IDs
+  function automatic int pick(ref burst_t q[$]);
+    int cand[$];
+    bit [7:0] seen[$];
+    foreach (q[i]) begin
+      bit older;
+      older = 0;
+      foreach (seen[j]) if (seen[j] == q[i].id) older = 1;
+      if (!older) begin
+        seen.push_back(q[i].id);
+        if (q[i].t_ready <= cycle) cand.push_back(i);
+      end
+    end
+    if (cand.size() == 0) return -1;
+    return cand[$urandom_range(cand.size() - 1)];
+  endfunction
+
+  always @(negedge clk)
+    dn_open[PORT] = rd_pend.size() + aw_pend.size() + wr_pend.size() + int'(r_busy) +
+                    int'(rvalid) + int'(bvalid);
+
+  // READ ADDRESS AND DATA
+  always @(posedge clk or negedge rst_n) begin
+    burst_t r;
+    int i;
+    bit [511:0] line;
+    addr_t a;
+    if (!rst_n) begin
+      arready <= 1'b0;
+      rvalid  <= 1'b0;
+      rlast   <= 1'b0;
+      rd_pend.delete();
+      r_busy = 0;
+    end else begin
+      if (arvalid && arready) begin
+        check_shape(0, arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos);
+        dn_ar_count[PORT]++;
+        r.data.delete();
+        r.strb.delete();
+        r.id = arid;
+        r.addr = araddr;
+        r.len = arlen;
+        r.size = arsize;
+        r.burst = arburst;
+        r.t_ready = cycle + dn_rd_lat[PORT] + jitter();
+        r.resp = OKAY;
+        for (int k = 0; k <= int'(arlen); k++) begin
+          a = beat_addr(araddr, arsize, arlen, arburst, k);
+          if (k == 0 || a[39:6] != beat_addr(araddr, arsize, arlen, arburst, k - 1) >> 6) begin
+            bit [1:0] e;
+            e = dn_pick_err(0, a[39:6]);
+            if (e > r.resp) r.resp = e;
+          end
+          line = mem_line(a[39:6]);
+          r.data.push_back(a[5] ? line[511:256] : line[255:0]);
+        end
+        rd_pend.push_back(r);
+      end
+      arready <= ready_draw(dn_ar_ready_pct, arvalid && !arready, ar_low);
+
+      if (rvalid && rready) begin
+        dn_r_busy[PORT]++;
+        if (rlast) begin
+          r_busy = 0;
+          if (slice_id(cur_r.id)) dn_fill_done[cur_r.addr[39:6]] = cycle;
+        end
+        else r_beat++;
+      end
+      if (!rvalid || rready) begin
+        if (!r_busy) begin
+          i = pick(rd_pend);
+          if (i >= 0) begin
+            cur_r = rd_pend[i];
+            rd_pend.delete(i);
+            r_busy = 1;
+            r_beat = 0;
+          end
+        end
+        if (r_busy) begin
+          rid    <= cur_r.id;
+          rdata  <= cur_r.resp == OKAY ? cur_r.data[r_beat] : {8{32'hDEAD_BEEF}};
+          rresp  <= cur_r.resp;
+          rlast  <= (r_beat == int'(cur_r.len));
+          rvalid <= 1'b1;
+        end else begin
+          rvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // WRITE ADDRESS, DATA AND RESPONSE
+  always @(posedge clk or negedge rst_n) begin
+    burst_t w;
+    int i;
+    addr_t a;
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      aw_pend.delete();
+      wr_pend.delete();
+    end else begin
+      if (awvalid && awready) begin
+        check_shape(1, awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos);
+        dn_aw_count[PORT]++;
+        w.data.delete();
+        w.strb.delete();
+        w.t_ready = 0;
+        w.resp = OKAY;
+        w.id = awid;
+        w.addr = awaddr;
+        w.len = awlen;
+        w.size = awsize;
+        w.burst = awburst;
+        aw_pend.push_back(w);
+      end
+      if (wvalid && wready) begin
+        if (aw_pend.size() == 0) begin
+          fail($sformatf("master %0d W beat accepted with no AW", PORT));
+        end else begin
+          aw_pend[0].data.push_back(wdata);
+          aw_pend[0].strb.push_back(wstrb);
+          if (wlast != (aw_pend[0].data.size() == int'(aw_pend[0].len) + 1))
+            fail($sformatf("master %0d id %02x WLAST %0d on beat %0d of %0d", PORT, aw_pend[0].id,
+                           wlast, aw_pend[0].data.size(), aw_pend[0].len + 1));
+          if (wlast || aw_pend[0].data.size() > int'(aw_pend[0].len)) begin
+            w = aw_pend.pop_front();
+            w.t_ready = cycle + dn_wr_lat[PORT] + jitter();
+            w.resp = OKAY;
+            for (int k = 0; k <= int'(w.len); k++) begin
+              a = beat_addr(w.addr, w.size, w.len, w.burst, k);
+              if (k == 0 || a[39:6] != beat_addr(w.addr, w.size, w.len, w.burst, k - 1) >> 6) begin
+                bit [1:0] e;
+                e = dn_pick_err(1, a[39:6]);
+                if (e > w.resp) w.resp = e;
+              end
+            end
+            wr_pend.push_back(w);
+          end
+        end
+      end
+      awready <= ready_draw(dn_aw_ready_pct, awvalid && !awready, aw_low);
+      wready  <= (aw_pend.size() > 0) && ready_draw(dn_w_ready_pct, wvalid && !wready, w_low);
+
+      if (bvalid && bready) bvalid <= 1'b0;
+      if (!bvalid || bready) begin
+        i = pick(wr_pend);
+        if (i >= 0) begin
+          w = wr_pend[i];
+          wr_pend.delete(i);
+          if (w.resp == OKAY) apply_write(w);
+          bid    <= w.id;
+          bresp  <= w.resp;
+          bvalid <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

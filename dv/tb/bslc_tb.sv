@@ -1,0 +1,775 @@
+module bslc_tb #(
+    parameter int ROWS  = 1024,
+    parameter int MSHRS = 64,
+    parameter int WBTS  = 64
+);
+  import bslc_tb_pkg::*;
+
+  localparam int ROW_W = $clog2(ROWS);
+  localparam int DATA_DEPTH = BANKS * ROWS;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // UPSTREAM PORTS
+  logic [4*8-1:0] s_axi_awid;
+  logic [4*40-1:0] s_axi_awaddr;
+  logic [4*8-1:0] s_axi_awlen;
+  logic [4*3-1:0] s_axi_awsize;
+  logic [4*2-1:0] s_axi_awburst;
+  logic [3:0] s_axi_awlock;
+  logic [4*4-1:0] s_axi_awcache;
+  logic [4*3-1:0] s_axi_awprot;
+  logic [4*4-1:0] s_axi_awqos;
+  logic [4*4-1:0] s_axi_awuser;
+  logic [3:0] s_axi_awvalid;
+  logic [3:0] s_axi_awready;
+  logic [4*256-1:0] s_axi_wdata;
+  logic [4*32-1:0] s_axi_wstrb;
+  logic [3:0] s_axi_wlast;
+  logic [3:0] s_axi_wvalid;
+  logic [3:0] s_axi_wready;
+  logic [4*8-1:0] s_axi_bid;
+  logic [4*2-1:0] s_axi_bresp;
+  logic [3:0] s_axi_bvalid;
+  logic [3:0] s_axi_bready;
+  logic [4*8-1:0] s_axi_arid;
+  logic [4*40-1:0] s_axi_araddr;
+  logic [4*8-1:0] s_axi_arlen;
+  logic [4*3-1:0] s_axi_arsize;
+  logic [4*2-1:0] s_axi_arburst;
+  logic [3:0] s_axi_arlock;
+  logic [4*4-1:0] s_axi_arcache;
+  logic [4*3-1:0] s_axi_arprot;
+  logic [4*4-1:0] s_axi_arqos;
+  logic [4*4-1:0] s_axi_aruser;
+  logic [3:0] s_axi_arvalid;
+  logic [3:0] s_axi_arready;
+  logic [4*8-1:0] s_axi_rid;
+  logic [4*256-1:0] s_axi_rdata;
+  logic [4*2-1:0] s_axi_rresp;
+  logic [3:0] s_axi_rlast;
+  logic [3:0] s_axi_rvalid;
+  logic [3:0] s_axi_rready;
+
+  // DOWNSTREAM PORTS
+  logic [4*8-1:0] m_axi_awid;
+  logic [4*40-1:0] m_axi_awaddr;
+  logic [4*8-1:0] m_axi_awlen;
+  logic [4*3-1:0] m_axi_awsize;
+  logic [4*2-1:0] m_axi_awburst;
+  logic [3:0] m_axi_awlock;
+  logic [4*4-1:0] m_axi_awcache;
+  logic [4*3-1:0] m_axi_awprot;
+  logic [4*4-1:0] m_axi_awqos;
+  logic [3:0] m_axi_awvalid;
+  logic [3:0] m_axi_awready;
+  logic [4*256-1:0] m_axi_wdata;
+  logic [4*32-1:0] m_axi_wstrb;
+  logic [3:0] m_axi_wlast;
+  logic [3:0] m_axi_wvalid;
+  logic [3:0] m_axi_wready;
+  logic [4*8-1:0] m_axi_bid;
+  logic [4*2-1:0] m_axi_bresp;
+  logic [3:0] m_axi_bvalid;
+  logic [3:0] m_axi_bready;
+  logic [4*8-1:0] m_axi_arid;
+  logic [4*40-1:0] m_axi_araddr;
+  logic [4*8-1:0] m_axi_arlen;
+  logic [4*3-1:0] m_axi_arsize;
+  logic [4*2-1:0] m_axi_arburst;
+  logic [3:0] m_axi_arlock;
+  logic [4*4-1:0] m_axi_arcache;
+  logic [4*3-1:0] m_axi_arprot;
+  logic [4*4-1:0] m_axi_arqos;
+  logic [3:0] m_axi_arvalid;
+  logic [3:0] m_axi_arready;
+  logic [4*8-1:0] m_axi_rid;
+  logic [4*256-1:0] m_axi_rdata;
+  logic [4*2-1:0] m_axi_rresp;
+  logic [3:0] m_axi_rlast;
+  logic [3:0] m_axi_rvalid;
+  logic [3:0] m_axi_rready;
+
+  // APB, KEY, INTERRUPT
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [11:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
+  logic [31:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic key_valid;
+  logic [127:0] key_data;
+  logic key_ready;
+  logic irq;
+
+  always @(posedge clk) begin
+    bit handshake;
+    bit stalled;
+    handshake = |(s_axi_rvalid & s_axi_rready) || |(s_axi_bvalid & s_axi_bready) ||
+                |(m_axi_arvalid & m_axi_arready) || |(m_axi_awvalid & m_axi_awready) ||
+                |(m_axi_wvalid & m_axi_wready) || |(m_axi_rvalid & m_axi_rready) ||
+                |(m_axi_bvalid & m_axi_bready);
+    stalled = |(s_axi_rvalid & ~s_axi_rready) || |(s_axi_bvalid & ~s_axi_bready);
+    cycle = cycle + 1;
+    model_tick(handshake, stalled, s_axi_wvalid);
+  end
+
+  bslc_top #(
+      .BUILD(0),
+      .ROWS (ROWS),
+      .MSHRS(MSHRS),
+      .WBTS (WBTS)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock (s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot (s_axi_awprot),
+      .s_axi_awqos  (s_axi_awqos),
+      .s_axi_awuser (s_axi_awuser),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock (s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot (s_axi_arprot),
+      .s_axi_arqos  (s_axi_arqos),
+      .s_axi_aruser (s_axi_aruser),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awqos  (m_axi_awqos),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arqos  (m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .apb_psel     (apb_psel),
+      .apb_penable  (apb_penable),
+      .apb_pwrite   (apb_pwrite),
+      .apb_paddr    (apb_paddr),
+      .apb_pwdata   (apb_pwdata),
+      .apb_pstrb    (apb_pstrb),
+      .apb_pprot    (apb_pprot),
+      .apb_prdata   (apb_prdata),
+      .apb_pready   (apb_pready),
+      .apb_pslverr  (apb_pslverr),
+      .key_valid    (key_valid),
+      .key_data     (key_data),
+      .key_ready    (key_ready),
+      .irq          (irq)
+  );
+
+  // BUS-FUNCTIONAL MODELS
+  genvar gp;
+  for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_mst
+    bslc_axi_mst_bfm #(
+        .PORT(gp)
+    ) u_mst (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .awid   (s_axi_awid[8*gp+:8]),
+        .awaddr (s_axi_awaddr[40*gp+:40]),
+        .awlen  (s_axi_awlen[8*gp+:8]),
+        .awsize (s_axi_awsize[3*gp+:3]),
+        .awburst(s_axi_awburst[2*gp+:2]),
+        .awlock (s_axi_awlock[gp]),
+        .awcache(s_axi_awcache[4*gp+:4]),
+        .awprot (s_axi_awprot[3*gp+:3]),
+        .awqos  (s_axi_awqos[4*gp+:4]),
+        .awuser (s_axi_awuser[4*gp+:4]),
+        .awvalid(s_axi_awvalid[gp]),
+        .awready(s_axi_awready[gp]),
+        .wdata  (s_axi_wdata[256*gp+:256]),
+        .wstrb  (s_axi_wstrb[32*gp+:32]),
+        .wlast  (s_axi_wlast[gp]),
+        .wvalid (s_axi_wvalid[gp]),
+        .wready (s_axi_wready[gp]),
+        .bid    (s_axi_bid[8*gp+:8]),
+        .bresp  (s_axi_bresp[2*gp+:2]),
+        .bvalid (s_axi_bvalid[gp]),
+        .bready (s_axi_bready[gp]),
+        .arid   (s_axi_arid[8*gp+:8]),
+        .araddr (s_axi_araddr[40*gp+:40]),
+        .arlen  (s_axi_arlen[8*gp+:8]),
+        .arsize (s_axi_arsize[3*gp+:3]),
+        .arburst(s_axi_arburst[2*gp+:2]),
+        .arlock (s_axi_arlock[gp]),
+        .arcache(s_axi_arcache[4*gp+:4]),
+        .arprot (s_axi_arprot[3*gp+:3]),
+        .arqos  (s_axi_arqos[4*gp+:4]),
+        .aruser (s_axi_aruser[4*gp+:4]),
+        .arvalid(s_axi_arvalid[gp]),
+        .arready(s_axi_arready[gp]),
+        .rid    (s_axi_rid[8*gp+:8]),
+        .rdata  (s_axi_rdata[256*gp+:256]),
+        .rresp  (s_axi_rresp[2*gp+:2]),
+        .rlast  (s_axi_rlast[gp]),
+        .rvalid (s_axi_rvalid[gp]),
+        .rready (s_axi_rready[gp])
+    );
+
+    bslc_axi_mem_bfm #(
+        .PORT (gp),
+        .MSHRS(MSHRS),
+        .WBTS (WBTS)
+    ) u_mem (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .awid   (m_axi_awid[8*gp+:8]),
+        .awaddr (m_axi_awaddr[40*gp+:40]),
+        .awlen  (m_axi_awlen[8*gp+:8]),
+        .awsize (m_axi_awsize[3*gp+:3]),
+        .awburst(m_axi_awburst[2*gp+:2]),
+        .awlock (m_axi_awlock[gp]),
+        .awcache(m_axi_awcache[4*gp+:4]),
+        .awprot (m_axi_awprot[3*gp+:3]),
+        .awqos  (m_axi_awqos[4*gp+:4]),
+        .awvalid(m_axi_awvalid[gp]),
+        .awready(m_axi_awready[gp]),
+        .wdata  (m_axi_wdata[256*gp+:256]),
+        .wstrb  (m_axi_wstrb[32*gp+:32]),
+        .wlast  (m_axi_wlast[gp]),
+        .wvalid (m_axi_wvalid[gp]),
+        .wready (m_axi_wready[gp]),
+        .bid    (m_axi_bid[8*gp+:8]),
+        .bresp  (m_axi_bresp[2*gp+:2]),
+        .bvalid (m_axi_bvalid[gp]),
+        .bready (m_axi_bready[gp]),
+        .arid   (m_axi_arid[8*gp+:8]),
+        .araddr (m_axi_araddr[40*gp+:40]),
+        .arlen  (m_axi_arlen[8*gp+:8]),
+        .arsize (m_axi_arsize[3*gp+:3]),
+        .arburst(m_axi_arburst[2*gp+:2]),
+        .arlock (m_axi_arlock[gp]),
+        .arcache(m_axi_arcache[4*gp+:4]),
+        .arprot (m_axi_arprot[3*gp+:3]),
+        .arqos  (m_axi_arqos[4*gp+:4]),
+        .arvalid(m_axi_arvalid[gp]),
+        .arready(m_axi_arready[gp]),
+        .rid    (m_axi_rid[8*gp+:8]),
+        .rdata  (m_axi_rdata[256*gp+:256]),
+        .rresp  (m_axi_rresp[2*gp+:2]),
+        .rlast  (m_axi_rlast[gp]),
+        .rvalid (m_axi_rvalid[gp]),
+        .rready (m_axi_rready[gp])
+    );
+  end
+
+  bslc_apb_bfm u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (apb_psel),
+      .penable(apb_penable),
+      .pwrite (apb_pwrite),
+      .paddr  (apb_paddr),
+      .pwdata (apb_pwdata),
+      .pstrb  (apb_pstrb),
+      .pprot  (apb_pprot),
+      .prdata (apb_prdata),
+      .pready (apb_pready),
+      .pslverr(apb_pslverr)
+  );
+
+  bslc_key_bfm u_key (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .key_valid(key_valid),
+      .key_data (key_data),
+      .key_ready(key_ready)
+  );
+
+  string test_name;
+
+  // ARRAY BACKDOOR
+  // Every bank and column gets its own block because a hierarchical name
+  // cannot take a variable generate index.
+  typedef struct {
+    int slice;
+    int array;          // 0 tag, 1 data beat 0, 2 data beat 1
+    int index;
+    bit [287:0] orig;
+    bit [287:0] mask;
+  } flip_t;
+
+  // loop bounds in variables keep Verilator from unrolling the array walks
+  int loop_rows = ROWS;
+  int loop_depth = DATA_DEPTH;
+  int loop_banks = BANKS;
+  int loop_slices = SLICES;
+
+  bit [45:0] tag_img [SLICES][BANKS][ROWS];
+  bit [287:0] col_img [SLICES][2][DATA_DEPTH];
+  event snap_ev;
+  event poke_ev;
+  event scramble_ev;
+  int poke_slice;
+  int poke_array;
+  int poke_index;
+  bit [287:0] poke_mask;
+  bit [287:0] poke_orig;
+  flip_t flips [$];
+
+  genvar gs;
+  genvar gb;
+  for (gs = 0; gs < SLICES; gs = gs + 1) begin : g_bd
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
+      always @(snap_ev) begin
+        for (int r = 0; r < loop_rows; r++)
+          tag_img[gs][gb][r] = u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[r];
+      end
+      always @(poke_ev) begin
+        if (poke_slice == gs && poke_array == 0 && poke_index / ROWS == gb) begin
+          poke_orig = 288'(u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[poke_index%ROWS]);
+          u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[poke_index%ROWS] =
+              poke_orig[45:0] ^ poke_mask[45:0];
+        end
+      end
+      always @(scramble_ev) begin
+        for (int r = 0; r < loop_rows; r++)
+          u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[r] = {$urandom, $urandom};
+      end
+    end
+    always @(snap_ev) begin
+      for (int d = 0; d < loop_depth; d++) begin
+        col_img[gs][0][d] = u_dut.g_slice[gs].u_slice.u_sdat.u_data_ram0.mem[d];
+        col_img[gs][1][d] = u_dut.g_slice[gs].u_slice.u_sdat.u_data_ram1.mem[d];
+      end
+    end
+    always @(poke_ev) begin
+      if (poke_slice == gs && poke_array == 1) begin
+        poke_orig = u_dut.g_slice[gs].u_slice.u_sdat.u_data_ram0.mem[poke_index];
+        u_dut.g_slice[gs].u_slice.u_sdat.u_data_ram0.mem[poke_index] = poke_orig ^ poke_mask;
+      end
+      if (poke_slice == gs && poke_array == 2) begin
+        poke_orig = u_dut.g_slice[gs].u_slice.u_sdat.u_data_ram1.mem[poke_index];
+        u_dut.g_slice[gs].u_slice.u_sdat.u_data_ram1.mem[poke_index] = poke_orig ^ poke_mask;
+      end
+    end
+    always @(scramble_ev) begin
+      for (int d = 0; d < loop_depth; d++) begin
+        u_dut.g_slice[gs].u_slice.u_sdat.u_data_ram0.mem[d] = {9{$urandom}};
+        u_dut.g_slice[gs].u_slice.u_sdat.u_data_ram1.mem[d] = {9{$urandom}};
+      end
+    end
+  end
+
+  task automatic snapshot();
+    @(negedge clk);
+    ->snap_ev;
+    #1;
+  endtask
+
+  // flip bits of one stored word, keeping a record for the residency walk
+  task automatic flip_bits(int slice, int array, int index, bit [287:0] mask);
+    flip_t f;
+    @(negedge clk);
+    poke_slice = slice;
+    poke_array = array;
+    poke_index = index;
+    poke_mask = mask;
+    ->poke_ev;
+    #1;
+    f.slice = slice;
+    f.array = array;
+    f.index = index;
+    f.orig = poke_orig;
+    f.mask = mask;
+    flips.push_back(f);
+  endtask
+
+  // stored word with a recorded single flip undone, as the decoder would; 0 if a
+  // recorded double flip is still in place
+  function automatic bit undo_flips(int slice, int array, int index, inout bit [287:0] word);
+    foreach (flips[i]) begin
+      if (flips[i].slice != slice || flips[i].array != array || flips[i].index != index) continue;
+      if (word != (flips[i].orig ^ flips[i].mask)) continue;
+      if ($countones(flips[i].mask) > 1) return 0;
+      word = flips[i].orig;
+    end
+    return 1;
+  endfunction
+
+  // LOCATING LINES
+  typedef struct {
+    bit found;
+    int bank;
+    int row;
+    bit dirty;
+    bit epoch;
+    bit [3:0] part;
+  } where_t;
+
+  function automatic where_t find_line(la_t la);
+    where_t w;
+    int s;
+    bit [287:0] word;
+    w = '{default: 0};
+    s = slice_of(la);
+    for (int b = 0; b < loop_banks; b++) begin
+      for (int e = 0; e < 2; e++) begin
+        int r;
+        if (keys_taken.size() <= e) continue;
+        r = idf_row(slot_key[e], tag_of(la), b, ROWS);
+        word = 288'(tag_img[s][b][r]);
+        void'(undo_flips(s, 0, b * ROWS + r, word));
+        if (word[38] && word[36] == e[0] && word[31:0] == tag_of(la)) begin
+          w.found = 1;
+          w.bank = b;
+          w.row = r;
+          w.dirty = word[37];
+          w.epoch = word[36];
+          w.part = word[35:32];
+        end
+      end
+    end
+    return w;
+  endfunction
+
+  // RESIDENCY WALK
+  int walk_valid;
+  int walk_dirty;
+
+  int owned [16];
+  bit check_occupancy = 1;
+
+  task automatic residency_walk();
+    int owner [la_t];
+    bit [287:0] word;
+    bit [287:0] beat [2];
+    bit data_ok;
+    string seen;
+    addr_t a;
+    snapshot();
+    walk_valid = 0;
+    walk_dirty = 0;
+    foreach (owned[p]) owned[p] = 0;
+    for (int s = 0; s < SLICES; s++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int r = 0; r < loop_rows; r++) begin
+          la_t la;
+          bit [31:0] tag;
+          bit epoch;
+          bit dirty;
+          int d;
+          word = 288'(tag_img[s][b][r]);
+          if (!undo_flips(s, 0, b * ROWS + r, word)) continue;
+          if (!word[38]) continue;
+          tag = word[31:0];
+          epoch = word[36];
+          dirty = word[37];
+          la = la_of(s, tag);
+          walk_valid++;
+          if (dirty) walk_dirty++;
+          if (keys_taken.size() <= int'(epoch)) begin
+            fail($sformatf("walk: slice %0d bank %0d row %0d holds epoch %0d with no key in it",
+                           s, b, r, epoch));
+            continue;
+          end
+          if (int'(epoch) != (keys_taken.size() - 1) % 2)
+            fail($sformatf("walk: slice %0d bank %0d row %0d holds epoch %0d outside a transition",
+                           s, b, r, epoch));
+          owned[word[35:32]]++;
+          if (idf_row(slot_key[epoch], tag, b, ROWS) != r)
+            fail($sformatf("walk: line %09x sits at slice %0d bank %0d row %0d, its key gives row %0d",
+                           la, s, b, r, idf_row(slot_key[epoch], tag, b, ROWS)));
+          if (owner.exists(la))
+            fail($sformatf("walk: line %09x resident twice (bank %0d row %0d and %0d)", la,
+                           owner[la] / ROWS, owner[la] % ROWS, b * ROWS + r));
+          owner[la] = b * ROWS + r;
+          if (no_alloc.exists(la))
+            fail($sformatf("walk: line %09x resident after non-allocating accesses only", la));
+          if (lost.exists(la)) continue;
+          d = b * ROWS + r;
+          data_ok = 1;
+          for (int c = 0; c < 2; c++) begin
+            beat[c] = col_img[s][c][d];
+            if (!undo_flips(s, c + 1, d, beat[c])) data_ok = 0;
+          end
+          if (!data_ok) continue;
+          for (int k = 0; k < loop_line_bytes; k++) begin
+            bit [7:0] v;
+            bit [7:0] m;
+            a = {la, k[5:0]};
+            v = beat[k/32][8*(k%32)+:8];
+            m = mem_line(la)[8*k+:8];
+            if (!dirty && v != m) begin
+              fail($sformatf("walk: clean line %09x byte %0d holds %02x, memory %02x", la, k, v, m));
+              break;
+            end
+            if (!final_ok(a, v, seen)) begin
+              fail($sformatf("walk: %s line %09x byte %0d holds %02x, allowed %s",
+                             dirty ? "dirty" : "clean", la, k, v, seen));
+              break;
+            end
+          end
+        end
+      end
+    end
+
+    // lines not resident must be right in memory
+    foreach (hist[x]) begin
+      bit [7:0] m;
+      if (owner.exists(x[39:6]) || lost.exists(x[39:6])) continue;
+      m = mem_line(x[39:6])[8*x[5:0]+:8];
+      if (!final_ok(x, m, seen)) begin
+        fail($sformatf("walk: memory byte %010x holds %02x, allowed %s", x, m, seen));
+        break;
+      end
+    end
+    $display("[%0d] walk: %0d valid lines, %0d dirty", cycle, walk_valid, walk_dirty);
+
+    // occupancy counters against the lines they count
+    if (check_occupancy) begin
+      for (int p = 0; p < 16; p++) begin
+        bit [31:0] v;
+        apb_rd(12'h208 + 12'(16 * p), v);
+        if (int'(v[16:0]) != owned[p])
+          fail($sformatf("PART_OCC[%0d] reads %0d, %0d valid lines carry partition %0d", p,
+                         v[16:0], owned[p], p));
+      end
+    end
+  endtask
+
+  // COMPLETION BOUND OF THE SPECIFICATION, WITH Q = 16 AND L = 1,000
+  function automatic longint unsigned completion_bound();
+    longint unsigned q1;
+    longint unsigned l;
+    longint unsigned tr;
+    longint unsigned tw;
+    longint unsigned tl;
+    longint unsigned to;
+    q1 = 17;
+    l = 1000;
+    tr = (MSHRS + 33) * q1 + l;
+    tw = (WBTS + 17 + 288) * q1 + l;
+    tl = (tr > tw ? tr : tw) + 64 + tr;
+    to = 10 * (tl + 16);
+    return 17 * (19 * to + (32 + 26) * (tl + 16) + 128 * 64 + 256);
+  endfunction
+
+  // BLOCK CONTROL
+  bit [127:0] test_key;
+
+  task automatic apb_wr(bit [11:0] addr, bit [31:0] data);
+    bit err;
+    u_apb.write(addr, data, err);
+    if (err) fail($sformatf("APB write of %03x answered PSLVERR", addr));
+  endtask
+
+  task automatic apb_rd(bit [11:0] addr, output bit [31:0] data);
+    bit err;
+    u_apb.read(addr, data, err);
+    if (err) fail($sformatf("APB read of %03x answered PSLVERR", addr));
+  endtask
+
+  // first cycle since reset release with an upstream READY high
+  longint unsigned first_ready;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) first_ready <= 0;
+    else if (first_ready == 0 && (s_axi_arready != 0 || s_axi_awready != 0 || s_axi_wready != 0))
+      first_ready <= cycle;
+  end
+
+  longint unsigned release_cycle;
+  longint unsigned key_cycle;
+  always @(posedge clk) if (key_valid && key_ready) key_cycle = cycle;
+  always @(posedge rst_n) release_cycle = cycle;
+
+  task automatic wait_init(int limit = 50000);
+    bit [31:0] status;
+    int start;
+    longint unsigned due;
+    start = int'(cycle);
+    do begin
+      apb_rd(12'h00C, status);
+      if (!status[0] && first_ready != 0 && first_ready + 2 < cycle)
+        fail($sformatf("upstream READY at cycle %0d while STATUS.INIT_DONE reads 0 at %0d",
+                       first_ready, cycle));
+      if (int'(cycle) - start > limit) begin
+        fail($sformatf("initialization not done after %0d cycles", limit));
+        return;
+      end
+    end while (!status[0]);
+    // the read samples STATUS in its access cycle, three cycles of polling slack
+    due = release_cycle + ROWS + 16;
+    if (key_cycle + 16 > due) due = key_cycle + 16;
+    if (cycle > due + 4)
+      fail($sformatf("INIT_DONE read at cycle %0d, due by %0d (reset release %0d, key %0d)", cycle,
+                     due, release_cycle, key_cycle));
+  endtask
+
+  event start_ev;
+  event started_ev;
+  int start_delay;
+  bit start_scramble;
+
+  task automatic start_block(int key_delay = 20, bit scramble = 0);
+    start_delay = key_delay;
+    start_scramble = scramble;
+    ->start_ev;
+    @(started_ev);
+  endtask
+
+  initial forever begin
+    @(start_ev);
+    start_sequence(start_delay, start_scramble);
+    ->started_ev;
+  end
+
+  task automatic start_sequence(int key_delay, bit scramble);
+    rst_n = 1'b0;
+    keys_taken.delete();
+    u_key.offer.delete();
+    u_key.offer.push_back(test_key);
+    u_key.delay_cycles = key_delay;
+    repeat (10) @(posedge clk);
+    if (scramble) begin
+      @(negedge clk);
+      ->scramble_ev;
+      #1;
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_init();
+  endtask
+
+  task automatic wait_idle(int limit = 200000);
+    int start;
+    start = int'(cycle);
+    while (!all_done()) begin
+      @(posedge clk);
+      // nothing can complete any more, so later checks would only add noise
+      if (progress_barked) begin
+        $display("TEST FAILED %s with %0d errors", test_name, errors);
+        $finish;
+      end
+      if (int'(cycle) - start > limit) begin
+        fail($sformatf("traffic not finished after %0d cycles, %0d open", limit, live.size()));
+        return;
+      end
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  int min_checked = 1;
+
+  // Test endings run in one process, so that the walk exists once however
+  // many tests call finish_test.
+  event finish_ev;
+  string finish_name;
+
+  task automatic finish_test(string name);
+    finish_name = name;
+    ->finish_ev;
+    @(posedge clk);
+    forever @(posedge clk);
+  endtask
+
+  initial begin
+    int checked;
+    string label;
+    @(finish_ev);
+    if ($value$plusargs("LABEL=%s", label)) finish_name = label;
+    wait_idle();
+    residency_walk();
+    checked = 0;
+    foreach (txn[s]) if (txn[s].done) checked++;
+    if (checked < min_checked) fail($sformatf("only %0d transactions completed", checked));
+    if (u_dut.u_top_chk.fails != 0)
+      fail($sformatf("%0d interface assertions failed", u_dut.u_top_chk.fails));
+    if (errors == 0) $display("TEST PASSED %s", finish_name);
+    else $display("TEST FAILED %s with %0d errors", finish_name, errors);
+    $finish;
+  end
+
+  // TESTS
+  `include "bslc_tests.svh"
+
+  initial begin
+    int value;
+    // a real falling edge, so that flops with an asynchronous reset see it even
+    // when the simulator starts them from random values
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
+    verbose = $test$plusargs("VERBOSE");
+    request_bound = completion_bound();
+    if ($value$plusargs("WATCHDOG=%d", value)) progress_bound = value;
+    if ($value$plusargs("DN_RD_LAT=%d", value)) foreach (dn_rd_lat[m]) dn_rd_lat[m] = value;
+    if ($value$plusargs("DN_WR_LAT=%d", value)) foreach (dn_wr_lat[m]) dn_wr_lat[m] = value;
+    test_key = {$urandom, $urandom, $urandom, $urandom};
+    run_test(test_name);
+  end
+
+endmodule
+
+module bslc_tb_rows64;
+  bslc_tb #(.ROWS(64)) u_tb ();
+endmodule

@@ -1,0 +1,2 @@
+-f rtl/bslc_skewed.f
+-f dv/top.f
