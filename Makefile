@@ -31,11 +31,11 @@ lint-%:
 
 # TESTS
 test: tools-check idf-check
-	SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_OUT=$(BUILD_DIR)/test \
+	SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' TEST_OUT=$(BUILD_DIR)/test \
 	  scripts/run_tests.sh $(TEST_LIST)
 
 perf: tools-check
-	SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_OUT=$(BUILD_DIR)/perf \
+	SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' TEST_OUT=$(BUILD_DIR)/perf \
 	  scripts/run_tests.sh $(PERF_LIST)
 	@grep -h '^FIGURE' $(BUILD_DIR)/perf/*.log || { echo "no figure reported"; exit 1; }
 

@@ -23,6 +23,7 @@ run_one() {
   local name=$1 list=$2 top=$3 seed=$4
   shift 4
   local args="$*"
+  args=${args//\{random_init\}/${SIM_RANDOM_INIT:-}}
   args=${args//\{seed\}/$seed}
   local cmd=${SIM_TEMPLATE//\{list\}/$list}
   cmd=${cmd//\{top\}/$top}
@@ -41,7 +42,7 @@ run_one() {
   printf '%s %s %ds\n' "$verdict" "$name" $((SECONDS - start)) >"$out/$name.result"
 }
 export -f run_one
-export SIM_TEMPLATE out limit
+export SIM_TEMPLATE SIM_RANDOM_INIT out limit
 
 rm -f "$out"/*.result
 grep -v '^\s*#' "$manifest" | grep -v '^\s*$' | grep -E "$filter" |
