@@ -10,7 +10,7 @@ EQUIV_TOOL  ?= eqcheck
 SIM_TEMPLATE ?= $(SIM_TOOL) sim -f {list} --top {top} --seed {seed} {args}
 
 # RANDOM INITIAL STATE OF EVERY REGISTER AND MEMORY WORD
-SIM_RANDOM_INIT ?= -initreg random:{seed}
+SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module bslc_top
 
 # WHOLE-DESIGN READ: no latch, loop, undriven or multiply driven net
 ELAB_CMD ?= $(SYNTH_TOOL) lint --rules chip --no-latches --portable \
