@@ -112,7 +112,7 @@ module bslc_xbar_chk (
 
     a_rsp_payload :
     assert property (@(posedge clk) disable iff (!rst_n) xbar_rsp_valid[p] |->
-        xbar_rsp_meta[p*11+:11] == taken_meta && xbar_rsp_data[p*512+:512] == taken_data)
+        xbar_rsp_meta[p*11+:11] === taken_meta && xbar_rsp_data[p*512+:512] === taken_data)
     else $error("port %0d response payload is not the taken slice's", p);
 
     a_rsp_not_busy :

@@ -1,2 +1,3 @@
 -f rtl/bslc_skewed.f
 -f dv/top.f
+-f dv/checkers/units.f
