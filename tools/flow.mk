@@ -23,3 +23,9 @@ tools-check:
 	@for t in $(TOOL_CHECK_LIST); do \
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; \
 	done
+
+# SYNTHESIS OF ONE TOP: top, output folder and parameters follow
+SYNTH_CMD ?= $(SYNTH_TOOL) tools/synth.tcl
+
+# LAYOUT: the stock flow runs the router in place of openroad
+PNR_EXE ?= $(shell command -v $(PNR_TOOL))
