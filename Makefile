@@ -16,7 +16,7 @@ LINT_WAIVERS = rtl/lint/waivers.vlt
 BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
-.PHONY: all lint test elab perf idf-vectors idf-check clean
+.PHONY: all lint test elab perf idf-vectors idf-check clean synth synth-slice pnr
 
 all: lint test elab
 
@@ -61,6 +61,33 @@ idf-check:
 	mkdir -p $(BUILD_DIR)
 	$(PYTHON) scripts/idf_vectors.py $(BUILD_DIR)/idf_vectors.hex
 	cmp $(BUILD_DIR)/idf_vectors.hex dv/tests/cases/idf_vectors.hex
+
+# SYNTHESIS AND LAYOUT, OUTSIDE CI
+SYNTH_DIR  = $(BUILD_DIR)/synth
+PNR_DIR    = $(BUILD_DIR)/pnr
+PNR_RESULT = asap7/bslc_slice_128k/base
+
+synth: tools-check
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTH_CMD) $(TOP) $(SYNTH_DIR)/$(TOP) BUILD=$(BUILD_PARAM_skewed) \
+	  > $(SYNTH_DIR)/$(TOP).log 2>&1 || { tail -n 40 $(SYNTH_DIR)/$(TOP).log; exit 1; }
+	@cat $(SYNTH_DIR)/$(TOP)/results.txt
+
+synth-slice: tools-check
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTH_CMD) bslc_slice $(SYNTH_DIR)/slice_128k BUILD=$(BUILD_PARAM_skewed) ROWS=128 \
+	  > $(SYNTH_DIR)/slice_128k.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/slice_128k.log; exit 1; }
+	@cat $(SYNTH_DIR)/slice_128k/results.txt
+
+pnr: synth-slice
+	@test -n "$(FLOW_HOME)" && test -n "$(PNR_EXE)" || { echo "FLOW_HOME or the router is missing"; exit 1; }
+	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	  SLICE_NETLIST=$(abspath $(SYNTH_DIR)/slice_128k/bslc_slice.v) \
+	  WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$(PNR_EXE)
+	grep -q '"detailedroute__route__drc_errors": 0,' $(PNR_DIR)/logs/$(PNR_RESULT)/5_2_route.json
+	awk '{ print } $$3 < 0 || $$5 < 0 { bad = 1 } END { exit (bad || NR == 0) }' \
+	  $(PNR_DIR)/reports/$(PNR_RESULT)/corner_slack.rpt
 
 clean:
 	rm -rf $(BUILD_DIR)
