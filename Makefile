@@ -16,7 +16,7 @@ LINT_WAIVERS = rtl/lint/waivers.vlt
 BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
-.PHONY: all lint test elab perf idf-vectors idf-check clean synth synth-slice pnr
+.PHONY: all lint test elab perf verilator idf-vectors idf-check clean synth synth-slice pnr
 
 all: lint test elab
 
@@ -38,6 +38,10 @@ perf: tools-check
 	SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' TEST_OUT=$(BUILD_DIR)/perf \
 	  scripts/run_tests.sh $(PERF_LIST)
 	@grep -h '^FIGURE' $(BUILD_DIR)/perf/*.log || { echo "no figure reported"; exit 1; }
+
+# THE TOP-LEVEL TESTBENCH IN VERILATOR, OUTSIDE CI
+verilator:
+	VERILATOR=$(VERILATOR) dv/verilator/run.sh $(BUILD_DIR)/verilator basic rnd ce1
 
 # ELABORATION
 elab: tools-check $(addprefix elab-,$(BUILDS))

@@ -259,7 +259,9 @@ module bslc_axi_mem_bfm #(
   always @(posedge clk or negedge rst_n) begin
     burst_t w;
     int i;
+    int hold;
     addr_t a;
+    dn_req_t l;
     if (!rst_n) begin
       awready <= 1'b0;
       wready  <= 1'b0;
@@ -294,14 +296,18 @@ module bslc_axi_mem_bfm #(
             w = aw_pend.pop_front();
             w.t_ready = cycle + dn_wr_lat[PORT] + jitter();
             w.resp = OKAY;
+            hold = 0;
             for (int k = 0; k <= int'(w.len); k++) begin
               a = beat_addr(w.addr, w.size, w.len, w.burst, k);
               if (k == 0 || a[39:6] != beat_addr(w.addr, w.size, w.len, w.burst, k - 1) >> 6) begin
                 bit [1:0] e;
                 e = dn_pick_err(1, a[39:6]);
                 if (e > w.resp) w.resp = e;
+                if (dn_b_delay.exists(a[39:6]) && dn_b_delay[a[39:6]] > hold)
+                  hold = dn_b_delay[a[39:6]];
               end
             end
+            w.t_ready += longint'(hold);
             wr_pend.push_back(w);
           end
         end
@@ -316,6 +322,18 @@ module bslc_axi_mem_bfm #(
           w = wr_pend[i];
           wr_pend.delete(i);
           if (w.resp == OKAY) apply_write(w);
+          if (dn_log_en) begin
+            l = '{default: 0};
+            l.master = PORT;
+            l.write = 1;
+            l.id = w.id;
+            l.addr = w.addr;
+            l.len = w.len;
+            l.size = w.size;
+            l.burst = w.burst;
+            l.t = cycle;
+            dn_b_log.push_back(l);
+          end
           bid    <= w.id;
           bresp  <= w.resp;
           bvalid <= 1'b1;

@@ -696,6 +696,7 @@ package bslc_tb_pkg;
   bit [1:0] dn_wr_err [la_t];
   int dn_rd_err_count [la_t];    // remaining injections, 0 = every time
   int dn_wr_err_count [la_t];
+  int dn_b_delay [la_t];         // extra cycles before the B of a write of the line
   bit dn_strict = 1;             // no overlapping downstream line accesses from the slices
   longint unsigned dn_r_busy [SLICES];
   longint unsigned dn_ar_count [SLICES];
@@ -717,6 +718,7 @@ package bslc_tb_pkg;
     longint unsigned t;
   } dn_req_t;
   dn_req_t dn_log [$];
+  dn_req_t dn_b_log [$];         // B responses, t is the cycle BVALID rises
   bit dn_log_en;
   longint unsigned dn_fill_done [la_t];   // cycle of the last R beat of a slice read
 

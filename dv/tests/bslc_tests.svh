@@ -1323,6 +1323,152 @@ task automatic t_op9();
   finish_test("op9");
 endtask
 
+// PROTOCOL MODEL CASES
+localparam int CE1_B_HOLD = 400;      // write-out B held back, well inside L
+localparam int CE1_MIN_HOLD = 200;
+
+// two-beat line write with some strobes low, answered OKAY
+function automatic int partial_line_write(int port, bit [7:0] id, la_t la);
+  int s;
+  s = wr(port, id, pa_of(la), 1, 5, INCR, CACHE_WBACK, 0, 1);
+  wstrb[s][0][0] = 1'b1;
+  wstrb[s][1][31] = 1'b0;
+  expect_resp(s, OKAY);
+  return s;
+endfunction
+
+// memory line once the bytes of write s have landed on a fresh line
+function automatic bit [511:0] line_after(int s, la_t la);
+  bit [511:0] v;
+  for (int k = 0; k < loop_line_bytes; k++) begin
+    if (wstrb[s][k / 32][k % 32]) v[8*k+:8] = wdata[s][k / 32][8*(k%32)+:8];
+    else v[8*k+:8] = base_byte({la, k[5:0]});
+  end
+  return v;
+endfunction
+
+// first downstream write of the line with this ID, logged from start on
+function automatic int find_dn_write(bit [7:0] id, la_t la, int start);
+  for (int i = start; i < dn_log.size(); i++)
+    if (dn_log[i].write && dn_log[i].id == id && dn_log[i].addr[39:6] == la) return i;
+  return -1;
+endfunction
+
+task automatic wait_dn_write(bit [7:0] id, la_t la, int start, output int index,
+                             input int limit = 5000);
+  int t0;
+  t0 = int'(cycle);
+  index = find_dn_write(id, la, start);
+  while (index < 0) begin
+    if (int'(cycle) - t0 > limit) begin
+      fail($sformatf("no downstream write of line %09x with ID %02x within %0d cycles", la, id,
+                     limit));
+      return;
+    end
+    @(posedge clk);
+    index = find_dn_write(id, la, start);
+  end
+endtask
+
+function automatic int find_b(bit [7:0] id, la_t la, int start);
+  for (int i = start; i < dn_b_log.size(); i++)
+    if (dn_b_log[i].id == id && dn_b_log[i].addr[39:6] == la) return i;
+  return -1;
+endfunction
+
+// CE-1: two failed fills with merged bytes in one slice while the first
+// write-out's B is held back by memory
+task automatic t_ce1();
+  bit [31:0] status;
+  start_block();
+  dn_log_en = 1;
+  for (int slice = 0; slice < SLICES; slice++) begin
+    la_t x;
+    la_t y;
+    int wx;
+    int wy;
+    int rx_early;
+    int rx;
+    int ry;
+    int aw_x;
+    int aw_y;
+    int b_x;
+    int log_start;
+    int b_start;
+    bit [511:0] want_x;
+    bit [511:0] want_y;
+
+    x = rand_la(slice);
+    do y = rand_la(slice); while (y == x);
+    dn_rd_err[x] = SLVERR;
+    dn_rd_err_count[x] = 1;
+    dn_rd_err[y] = SLVERR;
+    dn_rd_err_count[y] = 1;
+    dn_b_delay[x] = CE1_B_HOLD;
+    log_start = dn_log.size();
+    b_start = dn_b_log.size();
+
+    // X fails its fill and its write-out goes out, then Y misses behind it
+    wx = partial_line_write(slice, 8'(1 + slice), x);
+    wait_dn_write(MID_ERROUT, x, log_start, aw_x);
+    if (aw_x < 0) break;
+    if (!txn[wx].done)
+      fail($sformatf("write of line %09x not acknowledged before its write-out", x));
+    wy = partial_line_write((slice + 1) % PORTS, 8'(2 + slice), y);
+    rx_early = rd((slice + 2) % PORTS, 8'(3 + slice), pa_of(x), 1);
+    expect_resp(rx_early, OKAY);
+    wait_idle();
+    want_x = line_after(wx, x);
+    want_y = line_after(wy, y);
+
+    // the collision took place, and the second write-out waited for the first B
+    b_x = find_b(MID_ERROUT, x, b_start);
+    aw_y = find_dn_write(MID_ERROUT, y, log_start);
+    if (b_x < 0 || aw_y < 0) begin
+      fail($sformatf("slice %0d: write-out B of %09x or write-out of %09x missing", slice, x, y));
+      break;
+    end
+    if (dn_b_log[b_x].t - dn_log[aw_x].t < CE1_MIN_HOLD)
+      fail($sformatf("slice %0d: write-out B of %09x after %0d cycles, the case needs %0d", slice,
+                     x, dn_b_log[b_x].t - dn_log[aw_x].t, CE1_MIN_HOLD));
+    if (!dn_fill_done.exists(y) || dn_fill_done[y] >= dn_b_log[b_x].t)
+      fail($sformatf("slice %0d: fill of %09x did not fail while the B of %09x was held", slice,
+                     y, x));
+    if (dn_log[aw_y].t <= dn_b_log[b_x].t)
+      fail($sformatf("slice %0d: write-out of %09x at %0d while that of %09x waits for B to %0d",
+                     slice, y, dn_log[aw_y].t, x, dn_b_log[b_x].t));
+    if (txn[wx].resp != OKAY || txn[wy].resp != OKAY)
+      fail($sformatf("slice %0d: write responses %0d and %0d, both must be OKAY", slice,
+                     txn[wx].resp, txn[wy].resp));
+
+    // memory holds the acknowledged bytes and nothing else of the writes
+    if (mem_line(x) !== want_x)
+      fail($sformatf("slice %0d: memory line %09x %x, expected %x", slice, x, mem_line(x),
+                     want_x));
+    if (mem_line(y) !== want_y)
+      fail($sformatf("slice %0d: memory line %09x %x, expected %x", slice, y, mem_line(y),
+                     want_y));
+    if (read_line_data(rx_early) !== want_x)
+      fail($sformatf("slice %0d: read of %09x during the held B returned %x", slice, x,
+                     read_line_data(rx_early)));
+
+    // later reads see the written bytes
+    rx = rd((slice + 3) % PORTS, 8'(4 + slice), pa_of(x), 1);
+    ry = rd(slice, 8'(5 + slice), pa_of(y), 1);
+    expect_resp(rx, OKAY);
+    expect_resp(ry, OKAY);
+    wait_idle();
+    if (read_line_data(rx) !== want_x || read_line_data(ry) !== want_y)
+      fail($sformatf("slice %0d: reads after the write-outs returned other data", slice));
+    dn_b_delay.delete(x);
+  end
+
+  // the write-outs succeeded, so no status bit is set
+  apb_rd(REG_IRQ_STATUS, status);
+  if (status != 0) fail($sformatf("IRQ_STATUS %08x after successful write-outs", status));
+  finish_test("ce1");
+endtask
+
 // RANDOM TRAFFIC WITH BACKPRESSURE ON EVERY CHANNEL
 task automatic t_rnd();
   la_t pool[$];
@@ -1488,6 +1634,7 @@ task automatic run_test(string name);
     "op5": t_op5();
     "op8": t_op8();
     "op9": t_op9();
+    "ce1": t_ce1();
     "rnd": t_rnd();
     "rnd_err": t_rnd_err();
     "lat_rd_hit": t_lat_rd_hit();
