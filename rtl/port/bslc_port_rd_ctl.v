@@ -145,6 +145,15 @@ module bslc_port_rd_ctl (
   reg cur_half_q;
   reg next_valid_q;
   reg [4:0] next_idx_q;
+  reg next_pass_q;
+  reg [7:0] next_id_q;
+  reg [11:0] next_addr_q;
+  reg [7:0] next_left_q;
+  reg [3:0] next_len_q;
+  reg [2:0] next_size_q;
+  reg [1:0] next_burst_q;
+  reg [6:0] next_slot_q;
+  reg next_half_q;
 
   // BEAT ISSUE
   wire [7:0] cur_fill_bit = {cur_slot_q, cur_pass_q & cur_half_q};
@@ -196,35 +205,73 @@ module bslc_port_rd_ctl (
   wire [N-1:0] arb_ready = arb_base & tbl_ready_q;
   wire         arb_any_ready = |arb_ready;
   wire         arb_for_cur = cur_open && !next_valid_q;
-  wire [N-1:0] arb_req = (arb_for_cur && !arb_any_ready) ? arb_base : arb_ready;
-  wire [N-1:0] arb_grant;
-  wire         arb_any = |arb_req;
-  wire         cur_take_arb = arb_for_cur && arb_any;
+  wire         cur_take_arb = arb_for_cur && (|arb_base);
   wire         next_fill = !cur_take_arb && arb_any_ready && (!next_valid_q || cur_take_next);
 
-  bslc_rr_arb #(
-      .N(N)
-  ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (arb_req),
-      .advance(cur_take_arb || next_fill),
-      .grant  (arb_grant)
-  );
+  // ARBITRATION FROM FLOPS
+  // The request set is chosen from flops alone, so the late load decision
+  // only advances the pointer. It differs from the ready set only when nothing
+  // is ready, and then only an open current slot with no next entry takes it.
+  wire [N-1:0] arb_req = arb_any_ready ? arb_ready : arb_base;
 
-  reg [4:0] arb_idx;
+  // ROUND-ROBIN PICK
+  // The lowest request at or above the pointer wins, else the lowest of all.
+  // Both searches run in groups of eight, because a carry-based one-hot pick
+  // over 32 entries ripples.
+  function [4:0] lowest_index;
+    input [N-1:0] bits;
+    reg [3:0] group_any;
+    reg [11:0] group_low;
+    reg [1:0] group_pick;
+    integer gidx;
+    integer bidx;
+    begin
+      group_low = 12'd0;
+      for (gidx = 0; gidx < 4; gidx = gidx + 1) begin
+        group_any[gidx] = |bits[8*gidx+:8];
+        for (bidx = 7; bidx >= 0; bidx = bidx - 1) begin
+          if (bits[8*gidx+bidx]) group_low[3*gidx+:3] = bidx[2:0];
+        end
+      end
+      group_pick = 2'd0;
+      for (gidx = 3; gidx >= 0; gidx = gidx - 1) begin
+        if (group_any[gidx]) group_pick = gidx[1:0];
+      end
+      lowest_index = {group_pick, group_low[3*group_pick+:3]};
+    end
+  endfunction
+
+  reg  [N-1:0] arb_mask_q;  // at or above the next requester in turn
+  reg  [N-1:0] arb_mask_next;
+  wire [N-1:0] arb_req_masked = arb_req & arb_mask_q;
+  wire [  4:0] arb_idx = (|arb_req_masked) ? lowest_index(arb_req_masked) : lowest_index(arb_req);
 
   always @(*) begin
-    arb_idx = 5'd0;
     for (i = 0; i < N; i = i + 1) begin
-      if (arb_grant[i]) begin
-        arb_idx = i[4:0];
-      end
+      arb_mask_next[i] = (i[4:0] > arb_idx);
     end
   end
 
-  wire [4:0] load_idx = cur_take_next ? next_idx_q : arb_idx;
-  wire       cur_load = cur_take_next || cur_take_arb;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_mask_q <= {N{1'b1}};
+    end else if ((cur_take_arb || next_fill) && (|arb_req)) begin
+      arb_mask_q <= arb_mask_next;
+    end
+  end
+
+  // granted entry
+  wire        arb_pass = tbl_pass_q[arb_idx];
+  wire [ 7:0] arb_id = tbl_id_q[arb_idx];
+  wire [11:0] arb_addr = tbl_addr_q[arb_idx];
+  wire [ 7:0] arb_left = tbl_left_q[arb_idx];
+  wire [ 3:0] arb_len = tbl_len_q[arb_idx];
+  wire [ 2:0] arb_size = tbl_size_q[arb_idx];
+  wire [ 1:0] arb_burst = tbl_burst_q[arb_idx];
+  wire [ 6:0] arb_slot = tbl_slot_q[arb_idx];
+  wire        arb_half = tbl_half_q[arb_idx];
+
+  wire        cur_load = cur_take_next || cur_take_arb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,18 +295,32 @@ module bslc_port_rd_ctl (
     end
   end
 
+  // The next entry is copied out of the table when it is picked. Its fields
+  // cannot change while it waits, because only the current entry is written
+  // back and a reservation comes before any pick.
   always @(posedge clk) begin
-    if (cur_load) begin
-      cur_idx_q   <= load_idx;
-      cur_pass_q  <= tbl_pass_q[load_idx];
-      cur_id_q    <= tbl_id_q[load_idx];
-      cur_addr_q  <= tbl_addr_q[load_idx];
-      cur_left_q  <= tbl_left_q[load_idx];
-      cur_len_q   <= tbl_len_q[load_idx];
-      cur_size_q  <= tbl_size_q[load_idx];
-      cur_burst_q <= tbl_burst_q[load_idx];
-      cur_slot_q  <= tbl_slot_q[load_idx];
-      cur_half_q  <= tbl_half_q[load_idx];
+    if (cur_take_next) begin
+      cur_idx_q   <= next_idx_q;
+      cur_pass_q  <= next_pass_q;
+      cur_id_q    <= next_id_q;
+      cur_addr_q  <= next_addr_q;
+      cur_left_q  <= next_left_q;
+      cur_len_q   <= next_len_q;
+      cur_size_q  <= next_size_q;
+      cur_burst_q <= next_burst_q;
+      cur_slot_q  <= next_slot_q;
+      cur_half_q  <= next_half_q;
+    end else if (cur_take_arb) begin
+      cur_idx_q   <= arb_idx;
+      cur_pass_q  <= arb_pass;
+      cur_id_q    <= arb_id;
+      cur_addr_q  <= arb_addr;
+      cur_left_q  <= arb_left;
+      cur_len_q   <= arb_len;
+      cur_size_q  <= arb_size;
+      cur_burst_q <= arb_burst;
+      cur_slot_q  <= arb_slot;
+      cur_half_q  <= arb_half;
     end else if (cur_issue) begin
       cur_addr_q <= cur_walk_next;
       cur_left_q <= cur_left_q - 8'd1;
@@ -269,7 +330,16 @@ module bslc_port_rd_ctl (
       end
     end
     if (next_fill) begin
-      next_idx_q <= arb_idx;
+      next_idx_q   <= arb_idx;
+      next_pass_q  <= arb_pass;
+      next_id_q    <= arb_id;
+      next_addr_q  <= arb_addr;
+      next_left_q  <= arb_left;
+      next_len_q   <= arb_len;
+      next_size_q  <= arb_size;
+      next_burst_q <= arb_burst;
+      next_slot_q  <= arb_slot;
+      next_half_q  <= arb_half;
     end
   end
 

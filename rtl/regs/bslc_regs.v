@@ -689,10 +689,16 @@ module bslc_regs (
   end
 
   wire regs_ecc_found = |regs_ev_ecc_valid_q;
-  wire [CNT_W-1:0] regs_corr_base = regs_wr_ecc_info ? {CNT_W{1'b0}} : regs_ecc_corr_q;
-  wire [CNT_W-1:0] regs_uncorr_base = regs_wr_ecc_info ? {CNT_W{1'b0}} : regs_ecc_uncorr_q;
-  wire [CNT_W:0] regs_corr_sum = {1'b0, regs_corr_base} + {30'd0, regs_corr_inc_q};
-  wire [CNT_W:0] regs_uncorr_sum = {1'b0, regs_uncorr_base} + {30'd0, regs_uncorr_inc_q};
+
+  // The clear selects after the saturating add, because the write decode
+  // arrives late. A cleared count restarts at the events of that cycle.
+  wire [CNT_W:0] regs_corr_sum = {1'b0, regs_ecc_corr_q} + {30'd0, regs_corr_inc_q};
+  wire [CNT_W:0] regs_uncorr_sum = {1'b0, regs_ecc_uncorr_q} + {30'd0, regs_uncorr_inc_q};
+  wire [CNT_W-1:0] regs_corr_sat = regs_corr_sum[CNT_W] ? {CNT_W{1'b1}} : regs_corr_sum[CNT_W-1:0];
+  wire [CNT_W-1:0] regs_uncorr_sat = regs_uncorr_sum[CNT_W] ? {CNT_W{1'b1}} :
+      regs_uncorr_sum[CNT_W-1:0];
+  wire [CNT_W-1:0] regs_corr_restart = {{(CNT_W - 3) {1'b0}}, regs_corr_inc_q};
+  wire [CNT_W-1:0] regs_uncorr_restart = {{(CNT_W - 3) {1'b0}}, regs_uncorr_inc_q};
   wire regs_log_full = regs_ecc_valid_q && !regs_wr_ecc_info;
   wire regs_log_capture = regs_ecc_found && !regs_log_full;
   wire regs_log_overflow = regs_ecc_found && (regs_log_full || (regs_corr_inc_q + regs_uncorr_inc_q > 3'd1));
@@ -711,8 +717,8 @@ module bslc_regs (
       regs_ecc_loc_q         <= {ECC_LOC_W{1'b0}};
       regs_ecc_line_q        <= {BSLC_LA_W{1'b0}};
     end else begin
-      regs_ecc_corr_q   <= regs_corr_sum[CNT_W] ? {CNT_W{1'b1}} : regs_corr_sum[CNT_W-1:0];
-      regs_ecc_uncorr_q <= regs_uncorr_sum[CNT_W] ? {CNT_W{1'b1}} : regs_uncorr_sum[CNT_W-1:0];
+      regs_ecc_corr_q   <= regs_wr_ecc_info ? regs_corr_restart : regs_corr_sat;
+      regs_ecc_uncorr_q <= regs_wr_ecc_info ? regs_uncorr_restart : regs_uncorr_sat;
       if (regs_log_capture) begin
         regs_ecc_valid_q <= 1'b1;
         regs_ecc_uncorr_flag_q <= regs_ev_ecc_uncorr_q[regs_ecc_first];

@@ -138,39 +138,58 @@ module bslc_sdat_fill #(
   // The candidate and its fields are registered one clock ahead so that issue
   // reads flops. It stays ready, because only its own issue or retire can clear
   // it, and the one issued this clock is left out of the next pick. The lowest
-  // ready MSHR is found in groups of eight to keep the search shallow.
-  reg                 cand_valid_q;
-  reg     [      5:0] cand_mshr_q;
-  reg     [LOC_W-1:0] cand_loc_q;
-  reg                 cand_fwd_q;
-  reg                 cand_merge_q;
-  reg     [      1:0] cand_resp_q;
-  wire    [MSHRS-1:0] ready = pend_q & data_ok_q & order_ok_q & ~inflight_q;
-  reg     [MSHRS-1:0] ready_next;
-  reg     [     63:0] ready_pad;
-  reg     [      7:0] group_any;
-  reg     [      2:0] group_low                                             [0:7];
-  reg     [      2:0] group_pick;
-  reg     [      5:0] pick;
-  integer             g;
+  // ready MSHR is found in groups of eight to keep the search shallow. Issue
+  // arrives late, so two picks are made from flops, with and without the
+  // current candidate, and issue only selects between them.
+  reg              cand_valid_q;
+  reg  [      5:0] cand_mshr_q;
+  reg  [LOC_W-1:0] cand_loc_q;
+  reg              cand_fwd_q;
+  reg              cand_merge_q;
+  reg  [      1:0] cand_resp_q;
+  wire [MSHRS-1:0] ready = pend_q & data_ok_q & order_ok_q & ~inflight_q;
+  reg  [MSHRS-1:0] ready_rest;  // without the current candidate
+
   always @(*) begin
-    ready_next = ready;
-    if (issue) ready_next[cand_mshr_q] = 1'b0;
-    ready_pad = 64'd0;
-    ready_pad[MSHRS-1:0] = ready_next;
-    for (g = 0; g < 8; g = g + 1) begin
-      group_any[g] = |ready_pad[8*g+:8];
-      group_low[g] = 3'd0;
-      for (i = 7; i >= 0; i = i - 1) begin
-        if (ready_pad[8*g+i]) group_low[g] = i[2:0];
-      end
-    end
-    group_pick = 3'd0;
-    for (g = 7; g >= 0; g = g - 1) begin
-      if (group_any[g]) group_pick = g[2:0];
-    end
-    pick = {group_pick, group_low[group_pick]};
+    ready_rest = ready;
+    ready_rest[cand_mshr_q] = 1'b0;
   end
+
+  function [5:0] lowest_set;
+    input [63:0] bits;
+    reg [7:0] group_any;
+    reg [23:0] group_low;
+    reg [2:0] group_pick;
+    integer gidx;
+    integer bidx;
+    begin
+      group_low = 24'd0;
+      for (gidx = 0; gidx < 8; gidx = gidx + 1) begin
+        group_any[gidx] = |bits[8*gidx+:8];
+        for (bidx = 7; bidx >= 0; bidx = bidx - 1) begin
+          if (bits[8*gidx+bidx]) group_low[3*gidx+:3] = bidx[2:0];
+        end
+      end
+      group_pick = 3'd0;
+      for (gidx = 7; gidx >= 0; gidx = gidx - 1) begin
+        if (group_any[gidx]) group_pick = gidx[2:0];
+      end
+      lowest_set = {group_pick, group_low[3*group_pick+:3]};
+    end
+  endfunction
+
+  reg [63:0] ready_pad;
+  reg [63:0] ready_rest_pad;
+
+  always @(*) begin
+    ready_pad = 64'd0;
+    ready_pad[MSHRS-1:0] = ready;
+    ready_rest_pad = 64'd0;
+    ready_rest_pad[MSHRS-1:0] = ready_rest;
+  end
+
+  wire [5:0] pick_all = lowest_set(ready_pad);
+  wire [5:0] pick_rest = lowest_set(ready_rest_pad);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,13 +199,20 @@ module bslc_sdat_fill #(
       cand_fwd_q   <= 1'b0;
       cand_merge_q <= 1'b0;
       cand_resp_q  <= BSLC_RESP_OKAY;
+    end else if (issue) begin
+      cand_valid_q <= |ready_rest;
+      cand_mshr_q  <= pick_rest;
+      cand_loc_q   <= loc_q[pick_rest];
+      cand_fwd_q   <= fwd_q[pick_rest];
+      cand_merge_q <= merge_q[pick_rest];
+      cand_resp_q  <= resp_q[pick_rest];
     end else begin
-      cand_valid_q <= |ready_next;
-      cand_mshr_q  <= pick;
-      cand_loc_q   <= loc_q[pick];
-      cand_fwd_q   <= fwd_q[pick];
-      cand_merge_q <= merge_q[pick];
-      cand_resp_q  <= resp_q[pick];
+      cand_valid_q <= |ready;
+      cand_mshr_q  <= pick_all;
+      cand_loc_q   <= loc_q[pick_all];
+      cand_fwd_q   <= fwd_q[pick_all];
+      cand_merge_q <= merge_q[pick_all];
+      cand_resp_q  <= resp_q[pick_all];
     end
   end
 
