@@ -32,14 +32,16 @@ one interrupt reports errors.
 - Device and Normal non-cacheable traffic passes through in order on the
   port's own downstream master, with writes stored and forwarded.
 - Skewed build: 16 one-way tag banks of 1,024 rows per slice, indexed by a
-  keyed 64-bit Feistel permutation in three pipeline stages, with two key
-  slots per slice.
+  keyed 64-bit Feistel permutation in three pipeline stages. Each slice has
+  two key slots, and this build indexes with the first key only, because
+  rekeying is not built yet.
 - A nine-stage tag pipeline with SECDED-protected tags, per-bank RAW checks,
   line and location locks held by 64 MSHRs and 64 writeback trackers, and a
   32-entry retry structure that replays only conflicting requests.
 - (72,64) SECDED on the data array, refetch of clean lines with uncorrectable
   errors, SLVERR and a poisoned-line table for dirty ones.
-- Random victim selection from a keyed generator with per-partition caps.
+- Random victim selection from a keyed generator, preferring invalid ways,
+  with per-partition caps.
 - Per-partition weighted arbitration in the crossbar, per-partition hit, miss
   and occupancy counters, an ECC log and a maskable interrupt.
 
