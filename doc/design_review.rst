@@ -14,6 +14,8 @@ tests are given by their ``+TEST`` name and unit tests by their name in the
 test list. Each is marked as existing or planned. Findings on units that
 this build does not contain (relocation, the decoupled build and
 maintenance) are marked as such, and their tests come with those units.
+Every test named here as existing is in ``make test`` and passes there, and
+the protocol models pass in ``make model``.
 
 Ordinary operation
 ------------------
