@@ -1611,6 +1611,10 @@ task automatic t_perf_stream();
   finish_test("perf_stream");
 endtask
 // DISPATCH
+`include "bslc_tests_rekey.svh"
+`include "bslc_tests_review.svh"
+`include "bslc_tests_regs.svh"
+
 task automatic run_test(string name);
   case (name)
     "idf_vectors": t_idf_vectors();
@@ -1641,9 +1645,16 @@ task automatic run_test(string name);
     "perf_rd_hit": t_perf_rd_hit();
     "perf_stream": t_perf_stream();
     default: begin
-      fail($sformatf("unknown test %s", name));
-      $display("TEST FAILED %s", name);
-      $finish;
+      bit found;
+      found = 0;
+      run_test_rekey(name, found);
+      if (!found) run_test_review(name, found);
+      if (!found) run_test_regs(name, found);
+      if (!found) begin
+        fail($sformatf("unknown test %s", name));
+        $display("TEST FAILED %s", name);
+        $finish;
+      end
     end
   endcase
 endtask
