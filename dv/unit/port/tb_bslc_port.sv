@@ -170,6 +170,7 @@ module tb_bslc_port #(
   int unsigned  rsp_delay_min = 0;
   int unsigned  rsp_delay_max = 0;
   int unsigned  slice_extra          [4] = '{0, 0, 0, 0};
+  int unsigned  pt_delay_min = 0;
   int unsigned  pt_delay_max = 8;
   int unsigned  pt_gap_pct = 0;
   int unsigned  pt_wready_pct = 100;
@@ -286,6 +287,9 @@ module tb_bslc_port #(
   int unsigned rd_outstanding = 0;
   int unsigned wr_outstanding = 0;
   int unsigned rd_done = 0;
+  int unsigned rd_done_cached = 0;  // cacheable reads completed
+  int unsigned pt_rd_open = 0;  // pass-through reads queued and not completed
+  int unsigned pt_beats_in = 0;  // pass-through R beats delivered to the port
   int unsigned wr_done = 0;
   int unsigned beats_checked = 0;
 
@@ -480,6 +484,8 @@ module tb_bslc_port #(
           void'(rd_pending[s_axi_rid].pop_front());
           rd_outstanding--;
           rd_done++;
+          if (rec.ax.pass) pt_rd_open--;
+          else rd_done_cached++;
           mark_lines(rec.ax, 1'b0, -1);
         end else begin
           rd_pending[s_axi_rid][0] = rec;
@@ -731,7 +737,7 @@ module tb_bslc_port #(
       pt_txn_t t;
       ax_t exp;
       t.ax  = pt_ax(pt_araddr, pt_arlen, pt_arsize, pt_arburst);
-      t.due = cycle + 2 + ($urandom % (pt_delay_max + 1));
+      t.due = cycle + 2 + pt_delay_min + ($urandom % (pt_delay_max + 1));
       if (pt_ar_expect.size() == 0) begin
         $error("pass-through AR with no upstream pass-through read");
         errors++;
@@ -799,6 +805,8 @@ module tb_bslc_port #(
       end
     end
   end
+
+  always @(posedge clk) if (rst_n && pt_rvalid) pt_beats_in++;
 
   // R beats are sampled by the port in every cycle, so the model only paces them.
   always @(negedge clk) begin
@@ -878,6 +886,7 @@ module tb_bslc_port #(
     ax.pass = is_pass(ax.cache);
     while (!lines_free(ax, 1'b0)) @(posedge clk);
     mark_lines(ax, 1'b0, 1);
+    if (ax.pass) pt_rd_open++;
     ar_send_q.push_back(ax);
   endtask
 
@@ -1045,6 +1054,85 @@ module tb_bslc_port #(
     wait_idle(20000);
   endtask
 
+  // Cacheable reads among a pass-through stream that keeps master p busy in
+  // every cycle. Each must still complete, and so must a 256-beat read that
+  // joins the stream.
+  task automatic test_pass_stream();
+    ax_t ax;
+    bit stream_on;
+    stream_on     = 1'b1;
+    rsp_delay_min = 4;
+    rsp_delay_max = 8;
+    pt_delay_min  = 100;
+    pt_delay_max  = 20;
+    pt_gap_pct    = 0;
+    fork
+      begin
+        int n;
+        n = 0;
+        while (stream_on) begin
+          if (pt_rd_open < 31) begin
+            ax       = single_line(8'(2 + n % 3), 40'h00_4000_8000 + 40'(256 * (n % 16)), 1);
+            ax.len   = 8'd7;
+            ax.cache = 4'b0011;
+            queue_read(ax);
+            n++;
+          end else begin
+            @(posedge clk);
+          end
+        end
+      end
+      begin
+        int unsigned b0, done0;
+        longint unsigned t0, wait_cycles;
+        repeat (200) @(posedge clk);
+        for (int i = 0; i < 8; i++) begin
+          // the case needs a stream with no gap for the slice response to use
+          repeat (400) @(posedge clk);
+          b0 = pt_beats_in;
+          repeat (200) @(posedge clk);
+          if (pt_beats_in - b0 < 190) begin
+            $error("pass-through stream too thin: %0d beats in 200 cycles", pt_beats_in - b0);
+            errors++;
+          end
+          done0 = rd_done_cached;
+          t0    = cycle;
+          queue_read(single_line(8'h1, 40'h00_4000_0000 + 40'(64 * i), 0));
+          while (rd_done_cached == done0 && cycle - t0 < 5000) @(posedge clk);
+          wait_cycles = cycle - t0;
+          $display("PERF cacheable read %0d among the stream: %0d cycles", i, wait_cycles);
+          // R takes turns between the two buffers, so the line waits behind at
+          // most two 8-beat pass-through reads.
+          if (wait_cycles > 100) begin
+            $error("cacheable read took %0d cycles among the pass-through stream", wait_cycles);
+            errors++;
+          end
+        end
+        // A 256-beat pass-through read joins the stream.
+        if (errors == 0) begin
+          done0 = rd_done;
+          ax       = single_line(8'h7, 40'h00_4000_c000, 1);
+          ax.len   = 8'd255;
+          ax.cache = 4'b0000;
+          ax.size  = 3'd4;
+          queue_read(ax);
+          t0 = cycle;
+          while (rd_pending[8'h7].size() == 0 && cycle - t0 < 100) @(posedge clk);
+          while (rd_pending[8'h7].size() != 0 && cycle - t0 < 4000) @(posedge clk);
+          if (rd_pending[8'h7].size() != 0) begin
+            $error("256-beat pass-through read not complete after %0d cycles", cycle - t0);
+            errors++;
+          end
+        end
+        stream_on = 1'b0;
+      end
+    join
+    if (errors != 0) begin
+      $fatal(1, "TEST FAILED port_%s with %0d errors", TEST, errors);
+    end
+    wait_idle(20000);
+  endtask
+
   task automatic test_backpressure();
     rready_pct    = 35;
     bready_pct    = 30;
@@ -1125,6 +1213,7 @@ module tb_bslc_port #(
     foreach (wr_pending[i]) wr_pending[i].delete();
     rd_outstanding = 0;
     wr_outstanding = 0;
+    pt_rd_open     = 0;
     line_rd_busy.delete();
     line_wr_busy.delete();
     rsp_pool.delete();
@@ -1273,6 +1362,7 @@ module tb_bslc_port #(
       "split_order":  test_split_order();
       "pass_mix":     test_pass_mix();
       "pass_long":    test_pass_long();
+      "pass_stream":  test_pass_stream();
       "backpressure": test_backpressure();
       "errors":       test_errors();
       "fixed_long":   test_fixed_long();

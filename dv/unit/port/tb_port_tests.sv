@@ -21,6 +21,10 @@ module tb_port_pass_long;
   tb_bslc_port #(.TEST("pass_long")) u_tb ();
 endmodule
 
+module tb_port_pass_stream;
+  tb_bslc_port #(.TEST("pass_stream")) u_tb ();
+endmodule
+
 module tb_port_backpressure;
   tb_bslc_port #(.TEST("backpressure")) u_tb ();
 endmodule
