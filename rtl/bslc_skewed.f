@@ -12,6 +12,7 @@ rtl/port/bslc_port_hash.v
 rtl/port/bslc_port_rd_split.v
 rtl/common/bslc_ram_1r1w.v
 rtl/port/bslc_port_rob.v
+rtl/port/bslc_port_ptb.v
 rtl/port/bslc_port_voq.v
 rtl/port/bslc_port_wbuf.v
 rtl/port/bslc_port_wr_ctl.v

@@ -69,10 +69,20 @@ module bslc_port_chk (
     input logic [4:0] rd_issue_idx,
     input logic [7:0] rd_issue_id,
     input logic       rd_retire,
+    input logic       rd_accept_pass,
+    input logic       rd_issue_pass,
     input logic       w_take,
     input logic       w_last,
     input logic       pt_beat_valid,
     input logic       pt_order_empty,
+    input logic       rob_write,
+    input logic       ptb_rsv,
+    input logic [7:0] ptb_free_pairs,
+    input logic       ptb_reclaim,
+    input logic [6:0] ptb_reclaim_slot,
+    input logic [7:0] ptb_waddr,
+    input logic       ptb_read,
+    input logic [7:0] ptb_raddr,
     input logic [3:0] voq_req_full,
     input logic [3:0] voq_push
 );
@@ -215,6 +225,10 @@ module bslc_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n) port_rsp_busy |-> !xbar_rsp_valid)
   else $error("%m: crossbar response while the ROB write port is busy");
 
+  a_rsp_written :
+  assert property (@(posedge clk) disable iff (!rst_n) xbar_rsp_valid |-> rob_write)
+  else $error("%m: slice response not written into the ROB in the cycle it arrived");
+
   genvar s;
   generate
     for (s = 0; s < 4; s = s + 1) begin : g_voq
@@ -290,6 +304,106 @@ module bslc_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !slot_free_unheld)
   else $error("%m: ROB slot freed while not reserved");
 
+  // PASS-THROUGH BUFFER SHADOW
+  // Pairs are held from reservation to reclaim. Each beat is written once into
+  // a held pair and read once, and a pair is reclaimed only when every beat
+  // written into it has been read.
+  logic [127:0] ptb_held;
+  logic [255:0] ptb_written;
+  logic [255:0] ptb_sent;
+  logic ptb_double, ptb_free_unheld, ptb_write_unheld, ptb_overwrite;
+  logic ptb_read_unwritten, ptb_read_twice, ptb_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ptb_held           <= '0;
+      ptb_written        <= '0;
+      ptb_sent           <= '0;
+      ptb_double         <= 1'b0;
+      ptb_free_unheld    <= 1'b0;
+      ptb_write_unheld   <= 1'b0;
+      ptb_overwrite      <= 1'b0;
+      ptb_read_unwritten <= 1'b0;
+      ptb_read_twice     <= 1'b0;
+      ptb_lost           <= 1'b0;
+    end else begin
+      logic [127:0] held;
+      logic [255:0] written, sent;
+      logic [6:0] slot;
+      held               = ptb_held;
+      written            = ptb_written;
+      sent               = ptb_sent;
+      ptb_double         <= 1'b0;
+      ptb_free_unheld    <= 1'b0;
+      ptb_write_unheld   <= 1'b0;
+      ptb_overwrite      <= 1'b0;
+      ptb_read_unwritten <= 1'b0;
+      ptb_read_twice     <= 1'b0;
+      ptb_lost           <= 1'b0;
+      if (ptb_read) begin
+        if (!written[ptb_raddr]) ptb_read_unwritten <= 1'b1;
+        if (sent[ptb_raddr]) ptb_read_twice <= 1'b1;
+        sent[ptb_raddr] = 1'b1;
+      end
+      if (pt_beat_valid) begin
+        if (!held[ptb_waddr[7:1]]) ptb_write_unheld <= 1'b1;
+        if (written[ptb_waddr]) ptb_overwrite <= 1'b1;
+        written[ptb_waddr] = 1'b1;
+      end
+      if (ptb_reclaim) begin
+        if (!held[ptb_reclaim_slot]) ptb_free_unheld <= 1'b1;
+        if (written[2*ptb_reclaim_slot+:2] != sent[2*ptb_reclaim_slot+:2]) ptb_lost <= 1'b1;
+        held[ptb_reclaim_slot]        = 1'b0;
+        written[2*ptb_reclaim_slot+:2] = 2'b00;
+        sent[2*ptb_reclaim_slot+:2]    = 2'b00;
+      end
+      if (ptb_rsv) begin
+        for (int k = 0; k < 128; k++) begin
+          if (k < int'(rsv_lines)) begin
+            slot = rsv_base + 7'(k);
+            if (held[slot]) ptb_double <= 1'b1;
+            held[slot] = 1'b1;
+          end
+        end
+      end
+      ptb_held    <= held;
+      ptb_written <= written;
+      ptb_sent    <= sent;
+    end
+  end
+
+  a_ptb_rsv_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) ptb_rsv |-> rsv_lines <= ptb_free_pairs)
+  else $error("%m: pass-through reservation of %0d pairs with %0d free", rsv_lines, ptb_free_pairs);
+
+  a_ptb_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !ptb_double)
+  else $error("%m: pass-through buffer pair reserved twice");
+
+  a_ptb_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !ptb_free_unheld)
+  else $error("%m: pass-through buffer pair freed while not reserved");
+
+  a_ptb_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !ptb_write_unheld)
+  else $error("%m: pass-through beat written into a pair that is not reserved");
+
+  a_ptb_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) !ptb_overwrite)
+  else $error("%m: pass-through beat overwrote a beat not yet sent");
+
+  a_ptb_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) !ptb_read_unwritten)
+  else $error("%m: pass-through beat read before it arrived");
+
+  a_ptb_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !ptb_read_twice)
+  else $error("%m: pass-through beat read twice");
+
+  a_ptb_no_lost_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) !ptb_lost)
+  else $error("%m: pass-through pair reclaimed with a beat not sent");
+
   // SAME-ID R ORDER
   // Transactions of one ID must issue their beats oldest first.
   int   id_queue  [256][$];
@@ -315,6 +429,28 @@ module bslc_port_chk (
   a_same_id_order :
   assert property (@(posedge clk) disable iff (!rst_n) !order_bad)
   else $error("%m: R beat issued ahead of an older transaction of its ID");
+
+  // PASS-THROUGH COMPLETION ORDER
+  int   pt_queue  [$];
+  logic pt_order_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pt_order_bad <= 1'b0;
+      pt_queue.delete();
+    end else begin
+      pt_order_bad <= 1'b0;
+      if (rd_issue && rd_issue_pass && rd_retire) begin
+        if (pt_queue.size() == 0 || pt_queue[0] != int'(rd_issue_idx)) pt_order_bad <= 1'b1;
+        else void'(pt_queue.pop_front());
+      end
+      if (rd_accept && rd_accept_pass) pt_queue.push_back(int'(rd_accept_idx));
+    end
+  end
+
+  a_pt_retire_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !pt_order_bad)
+  else $error("%m: pass-through read finished ahead of an older pass-through read");
 
 endmodule
 
@@ -369,9 +505,9 @@ bind bslc_port bslc_port_chk u_port_chk (
     .pt_arready(pt_arready),
     .rd_count(u_rd_ctl.rdc_count_q),
     .wr_count(u_wr_ctl.wrc_count_q),
-    .rsv_valid(u_rd_split.split_rsv),
+    .rsv_valid(u_rd_split.split_rob_rsv),
     .rsv_lines(u_rd_split.split_lines_q),
-    .rsv_base(u_rd_split.rob_alloc_slot),
+    .rsv_base(u_rd_split.split_alloc_slot),
     .rob_reclaim(u_rob.rob_reclaim),
     .rob_reclaim_slot(u_rob.rob_free_slot),
     .rd_accept(u_rd_ctl.rdc_accept),
@@ -380,10 +516,20 @@ bind bslc_port bslc_port_chk u_port_chk (
     .rd_issue_idx(u_rd_ctl.cur_idx_q),
     .rd_issue_id(u_rd_ctl.cur_id_q),
     .rd_retire(u_rd_ctl.cur_retire),
+    .rd_accept_pass(u_rd_ctl.ar_pass),
+    .rd_issue_pass(u_rd_ctl.cur_pass_q),
     .w_take(u_wbuf.w_take),
     .w_last(u_wbuf.w_last),
-    .pt_beat_valid(u_rob.pt_beat_valid_q),
-    .pt_order_empty(u_rob.pt_order_empty),
+    .pt_beat_valid(u_ptb.beat_valid_q),
+    .pt_order_empty(u_ptb.order_empty),
+    .rob_write(u_rob.rob_we),
+    .ptb_rsv(u_rd_split.split_ptb_rsv),
+    .ptb_free_pairs(u_ptb.ptb_free_pairs),
+    .ptb_reclaim(u_ptb.ring_reclaim),
+    .ptb_reclaim_slot(u_ptb.ring_free_slot),
+    .ptb_waddr(u_ptb.beat_waddr),
+    .ptb_read(ptb_re),
+    .ptb_raddr(ptb_raddr),
     .voq_req_full({
       u_voq.g_slice[3].u_req.full,
       u_voq.g_slice[2].u_req.full,

@@ -106,6 +106,8 @@ module bslc_port #(
   wire         rdc_ar_pass;
   wire         split_ar_full;
   wire         split_rsv_valid;
+  wire         split_rob_rsv;
+  wire         split_ptb_rsv;
   wire [  7:0] split_rsv_lines;
   wire [  4:0] split_rsv_txn;
   wire [  6:0] split_rsv_base;
@@ -116,14 +118,19 @@ module bslc_port #(
   wire [  6:0] split_ptr_base;
   wire [  7:0] rob_free_lines;
   wire [  6:0] rob_alloc_slot;
+  wire [  7:0] ptb_free_pairs;
+  wire [  6:0] ptb_alloc_slot;
   wire         rob_lfill_valid;
   wire [  6:0] rob_lfill_slot;
-  wire         rob_bfill_valid;
-  wire [  6:0] rob_bfill_slot;
-  wire         rob_bfill_half;
-  wire [255:0] rob_filled;
+  wire [127:0] rob_filled;
+  wire         ptb_bfill_valid;
+  wire [  6:0] ptb_bfill_slot;
+  wire         ptb_bfill_half;
+  wire [255:0] ptb_filled;
+  wire [257:0] ptb_rdata;
   wire         rob_iss_credit;
   wire         rdc_iss_valid;
+  wire         rdc_iss_pass;
   wire [  6:0] rdc_iss_slot;
   wire         rdc_iss_col;
   wire [  7:0] rdc_iss_id;
@@ -175,12 +182,14 @@ module bslc_port #(
       .split_rsv_base (split_rsv_base),
       .rob_lfill_valid(rob_lfill_valid),
       .rob_lfill_slot (rob_lfill_slot),
-      .rob_bfill_valid(rob_bfill_valid),
-      .rob_bfill_slot (rob_bfill_slot),
-      .rob_bfill_half (rob_bfill_half),
       .rob_filled     (rob_filled),
+      .ptb_bfill_valid(ptb_bfill_valid),
+      .ptb_bfill_slot (ptb_bfill_slot),
+      .ptb_bfill_half (ptb_bfill_half),
+      .ptb_filled     (ptb_filled),
       .rob_iss_credit (rob_iss_credit),
       .rdc_iss_valid  (rdc_iss_valid),
+      .rdc_iss_pass   (rdc_iss_pass),
       .rdc_iss_slot   (rdc_iss_slot),
       .rdc_iss_col    (rdc_iss_col),
       .rdc_iss_id     (rdc_iss_id),
@@ -210,7 +219,11 @@ module bslc_port #(
       .split_ar_full   (split_ar_full),
       .rob_free_lines  (rob_free_lines),
       .rob_alloc_slot  (rob_alloc_slot),
+      .ptb_free_pairs  (ptb_free_pairs),
+      .ptb_alloc_slot  (ptb_alloc_slot),
       .split_rsv_valid (split_rsv_valid),
+      .split_rob_rsv   (split_rob_rsv),
+      .split_ptb_rsv   (split_ptb_rsv),
       .split_rsv_lines (split_rsv_lines),
       .split_rsv_txn   (split_rsv_txn),
       .split_rsv_base  (split_rsv_base),
@@ -240,36 +253,56 @@ module bslc_port #(
       .xbar_rsp_meta  (xbar_rsp_meta),
       .xbar_rsp_data  (xbar_rsp_data),
       .port_rsp_busy  (port_rsp_busy),
-      .pt_rvalid      (pt_rvalid),
-      .pt_rdata       (pt_rdata),
-      .pt_rresp       (pt_rresp),
-      .pt_rlast       (pt_rlast),
-      .split_rsv_valid(split_rsv_valid),
+      .split_rob_rsv  (split_rob_rsv),
       .split_rsv_lines(split_rsv_lines),
       .rob_free_lines (rob_free_lines),
       .rob_alloc_slot (rob_alloc_slot),
-      .split_ptr_push (split_ptr_push),
-      .split_ptr_base (split_ptr_base),
       .rob_lfill_valid(rob_lfill_valid),
       .rob_lfill_slot (rob_lfill_slot),
-      .rob_bfill_valid(rob_bfill_valid),
-      .rob_bfill_slot (rob_bfill_slot),
-      .rob_bfill_half (rob_bfill_half),
       .rob_filled     (rob_filled),
       .rob_iss_credit (rob_iss_credit),
       .rdc_iss_valid  (rdc_iss_valid),
+      .rdc_iss_pass   (rdc_iss_pass),
       .rdc_iss_slot   (rdc_iss_slot),
       .rdc_iss_col    (rdc_iss_col),
       .rdc_iss_id     (rdc_iss_id),
       .rdc_iss_last   (rdc_iss_last),
       .rdc_iss_lanes  (rdc_iss_lanes),
       .rdc_iss_drain  (rdc_iss_drain),
+      .ptb_rdata      (ptb_rdata),
       .s_axi_rid      (s_axi_rid),
       .s_axi_rdata    (s_axi_rdata),
       .s_axi_rresp    (s_axi_rresp),
       .s_axi_rlast    (s_axi_rlast),
       .s_axi_rvalid   (s_axi_rvalid),
       .s_axi_rready   (s_axi_rready)
+  );
+
+  // PASS-THROUGH READ BUFFER
+  wire       ptb_re = rdc_iss_valid && rdc_iss_pass;
+  wire [7:0] ptb_raddr = {rdc_iss_slot, rdc_iss_col};
+
+  bslc_port_ptb u_ptb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pt_rvalid      (pt_rvalid),
+      .pt_rdata       (pt_rdata),
+      .pt_rresp       (pt_rresp),
+      .pt_rlast       (pt_rlast),
+      .split_ptb_rsv  (split_ptb_rsv),
+      .split_rsv_lines(split_rsv_lines),
+      .ptb_free_pairs (ptb_free_pairs),
+      .ptb_alloc_slot (ptb_alloc_slot),
+      .split_ptr_push (split_ptr_push),
+      .split_ptr_base (split_ptr_base),
+      .ptb_bfill_valid(ptb_bfill_valid),
+      .ptb_bfill_slot (ptb_bfill_slot),
+      .ptb_bfill_half (ptb_bfill_half),
+      .ptb_filled     (ptb_filled),
+      .ptb_re         (ptb_re),
+      .ptb_raddr      (ptb_raddr),
+      .ptb_drain      (rdc_iss_drain),
+      .ptb_rdata      (ptb_rdata)
   );
 
   // WRITE CONTROL

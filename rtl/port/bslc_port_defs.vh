@@ -18,6 +18,12 @@ localparam PORT_ROUT_DEPTH   = 4;       // R beats between the ROB read and the 
 localparam PORT_PTW_LINES    = 4;       // pass-through W lines read ahead
 localparam PORT_PTQ_DEPTH    = 16;      // buffered pass-through writes
 
+// PASS-THROUGH READ BUFFER
+// Beats are reserved in pairs, so a pair index runs parallel to a ROB slot.
+localparam PORT_PTB_PAIRS  = 128;       // 256 beats, one longest burst
+localparam PORT_PTB_PAIR_W = 7;
+localparam PORT_PTB_BEAT_W = 8;
+
 // RAM COLUMNS
 // A ROB column holds one beat and its response, a write-buffer column one
 // beat and its strobes.

@@ -25,17 +25,19 @@ module bslc_port_rd_ctl (
     input [4:0] split_rsv_txn,
     input [6:0] split_rsv_base,
 
-    // ROB fill state
+    // fill state of the ROB and the pass-through buffer
     input         rob_lfill_valid,
     input [  6:0] rob_lfill_slot,
-    input         rob_bfill_valid,
-    input [  6:0] rob_bfill_slot,
-    input         rob_bfill_half,
-    input [255:0] rob_filled,
+    input [127:0] rob_filled,
+    input         ptb_bfill_valid,
+    input [  6:0] ptb_bfill_slot,
+    input         ptb_bfill_half,
+    input [255:0] ptb_filled,
 
-    // beat issue toward the ROB
+    // beat issue toward the buffers
     input         rob_iss_credit,
     output        rdc_iss_valid,
+    output        rdc_iss_pass,
     output [ 6:0] rdc_iss_slot,
     output        rdc_iss_col,
     output [ 7:0] rdc_iss_id,
@@ -156,8 +158,7 @@ module bslc_port_rd_ctl (
   reg next_half_q;
 
   // BEAT ISSUE
-  wire [7:0] cur_fill_bit = {cur_slot_q, cur_pass_q & cur_half_q};
-  wire cur_ready_now = rob_filled[cur_fill_bit];
+  wire cur_ready_now = cur_pass_q ? ptb_filled[{cur_slot_q, cur_half_q}] : rob_filled[cur_slot_q];
   wire cur_issue = cur_valid_q && cur_ready_now && rob_iss_credit;
   wire cur_last = cur_left_q == 8'd0;
 
@@ -173,32 +174,65 @@ module bslc_port_rd_ctl (
       .walk_line_change(cur_walk_change)
   );
 
-  wire         cur_end_line = cur_last || (cur_pass_q ? cur_half_q : cur_walk_change);
-  wire         cur_retire = cur_issue && cur_last;
+  wire cur_end_line = cur_last || (cur_pass_q ? cur_half_q : cur_walk_change);
+  wire cur_retire = cur_issue && cur_last;
 
   // lanes of a cacheable beat
-  wire [  4:0] lane_lo = cur_addr_q[4:0];
-  wire [  4:0] lane_size_mask = (cur_size_q >= 3'd5) ? 5'h1f : ((5'd1 << cur_size_q) - 5'd1);
-  wire [  4:0] lane_hi = cur_addr_q[4:0] | lane_size_mask;
-  wire [ 31:0] lane_ge = ~((32'd1 << lane_lo) - 32'd1);
+  wire [4:0] lane_lo = cur_addr_q[4:0];
+  wire [4:0] lane_size_mask = (cur_size_q >= 3'd5) ? 5'h1f : ((5'd1 << cur_size_q) - 5'd1);
+  wire [4:0] lane_hi = cur_addr_q[4:0] | lane_size_mask;
+  wire [31:0] lane_ge = ~((32'd1 << lane_lo) - 32'd1);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ 32:0] lane_le_wide = (33'd2 << lane_hi) - 33'd1;
+  wire [32:0] lane_le_wide = (33'd2 << lane_hi) - 33'd1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ 31:0] lane_mask = cur_pass_q ? 32'hffff_ffff : (lane_ge & lane_le_wide[31:0]);
+  wire [31:0] lane_mask = cur_pass_q ? 32'hffff_ffff : (lane_ge & lane_le_wide[31:0]);
 
   // SWITCHING
   // The current transaction gives way only at a line boundary, and only when
   // its next line has not arrived while another one is ready.
-  wire         cur_swap = cur_valid_q && cur_fresh_q && !cur_ready_now && next_valid_q;
-  wire         cur_open = !cur_valid_q || cur_retire;
-  wire         cur_take_next = (cur_open || cur_swap) && next_valid_q;
+  wire cur_swap = cur_valid_q && cur_fresh_q && !cur_ready_now && next_valid_q;
+  wire cur_open = !cur_valid_q || cur_retire;
+  wire cur_take_next = (cur_open || cur_swap) && next_valid_q;
 
-  reg  [N-1:0] arb_base;
+  // PASS-THROUGH ORDER
+  // Pass-through reads complete in acceptance order. Each one waits for the
+  // pass-through read accepted before it, as a same-ID read waits for its
+  // predecessor, but it may already be picked as next while that read is
+  // current. Its beats arrive only after all of the older read's beats, so
+  // the older read never has to give way to it.
+  reg pt_tail_valid_q;  // a pass-through read has not retired
+  reg [4:0] pt_tail_q;  // the youngest one
+  reg [N-1:0] tbl_pt_wait_q;
+  reg [4:0] tbl_pt_prev_q[0:N-1];
+  reg [N-1:0] pt_prev_current;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      pt_prev_current[i] = cur_valid_q && cur_pass_q && (cur_idx_q == tbl_pt_prev_q[i]);
+    end
+  end
+
+  wire pt_tail_retire = cur_retire && cur_pass_q && (cur_idx_q == pt_tail_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pt_tail_valid_q <= 1'b0;
+      pt_tail_q       <= 5'd0;
+    end else if (rdc_accept && ar_pass) begin
+      pt_tail_valid_q <= 1'b1;
+      pt_tail_q       <= tbl_free_idx;
+    end else if (pt_tail_retire) begin
+      pt_tail_valid_q <= 1'b0;
+    end
+  end
+
+  reg [N-1:0] arb_base;
 
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
       arb_base[i] = tbl_valid_q[i] && tbl_reserved_q[i] && !tbl_has_prev_q[i] &&
-          !(cur_valid_q && (cur_idx_q == i[4:0])) && !(next_valid_q && (next_idx_q == i[4:0]));
+          !(cur_valid_q && (cur_idx_q == i[4:0])) && !(next_valid_q && (next_idx_q == i[4:0])) &&
+          (!tbl_pt_wait_q[i] || pt_prev_current[i]);
     end
   end
 
@@ -212,7 +246,21 @@ module bslc_port_rd_ctl (
   // The request set is chosen from flops alone, so the late load decision
   // only advances the pointer. It differs from the ready set only when nothing
   // is ready, and then only an open current slot with no next entry takes it.
-  wire [N-1:0] arb_req = arb_any_ready ? arb_ready : arb_base;
+  wire [N-1:0] arb_pool = arb_any_ready ? arb_ready : arb_base;
+
+  // CLASS TURNS
+  // Cacheable and pass-through reads take turns whenever both classes have a
+  // candidate. A pass-through stream therefore cannot hold R while a ROB line
+  // waits, nor the reverse. The cacheable class picks round-robin.
+  reg          arb_last_pass_q;
+  wire         arb_ready_pass = |(arb_ready & tbl_pass_q);
+  wire         arb_ready_cache = |(arb_ready & ~tbl_pass_q);
+  wire         arb_base_pass = |(arb_base & tbl_pass_q);
+  wire         arb_base_cache = |(arb_base & ~tbl_pass_q);
+  wire         arb_pool_pass = arb_any_ready ? arb_ready_pass : arb_base_pass;
+  wire         arb_pool_cache = arb_any_ready ? arb_ready_cache : arb_base_cache;
+  wire         arb_pick_pass = arb_pool_pass && (!arb_last_pass_q || !arb_pool_cache);
+  wire [N-1:0] arb_req = arb_pool & (arb_pick_pass ? tbl_pass_q : ~tbl_pass_q);
 
   // ROUND-ROBIN PICK
   // The lowest request at or above the pointer wins, else the lowest of all.
@@ -241,6 +289,8 @@ module bslc_port_rd_ctl (
     end
   endfunction
 
+  // A pass-through request has a single bit, so the pointer only matters to
+  // the cacheable class.
   reg  [N-1:0] arb_mask_q;  // at or above the next requester in turn
   reg  [N-1:0] arb_mask_next;
   wire [N-1:0] arb_req_masked = arb_req & arb_mask_q;
@@ -254,9 +304,13 @@ module bslc_port_rd_ctl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arb_mask_q <= {N{1'b1}};
+      arb_mask_q      <= {N{1'b1}};
+      arb_last_pass_q <= 1'b0;
     end else if ((cur_take_arb || next_fill) && (|arb_req)) begin
-      arb_mask_q <= arb_mask_next;
+      arb_last_pass_q <= arb_pick_pass;
+      if (!arb_pick_pass) begin
+        arb_mask_q <= arb_mask_next;
+      end
     end
   end
 
@@ -348,22 +402,23 @@ module bslc_port_rd_ctl (
 
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      tbl_fill_hit[i] = (rob_lfill_valid && (tbl_slot_q[i] == rob_lfill_slot)) ||
-          (rob_bfill_valid && (tbl_slot_q[i] == rob_bfill_slot) &&
-           (tbl_half_q[i] == rob_bfill_half));
+      tbl_fill_hit[i] = tbl_pass_q[i] ?
+          (ptb_bfill_valid && (tbl_slot_q[i] == ptb_bfill_slot) && (tbl_half_q[i] == ptb_bfill_half)) :
+          (rob_lfill_valid && (tbl_slot_q[i] == rob_lfill_slot));
     end
   end
 
   // the swapped-out transaction saves its walker
   wire swap_fill_hit = (!cur_pass_q && rob_lfill_valid && (rob_lfill_slot == cur_slot_q)) ||
-      (cur_pass_q && rob_bfill_valid && (rob_bfill_slot == cur_slot_q) &&
-       (rob_bfill_half == cur_half_q));
+      (cur_pass_q && ptb_bfill_valid && (ptb_bfill_slot == cur_slot_q) &&
+       (ptb_bfill_half == cur_half_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_valid_q    <= {N{1'b0}};
       tbl_reserved_q <= {N{1'b0}};
       tbl_has_prev_q <= {N{1'b0}};
+      tbl_pt_wait_q  <= {N{1'b0}};
       tbl_tail_q     <= {N{1'b0}};
       tbl_ready_q    <= {N{1'b0}};
     end else begin
@@ -373,6 +428,9 @@ module bslc_port_rd_ctl (
         end
         if (cur_retire && (tbl_prev_q[i] == cur_idx_q)) begin
           tbl_has_prev_q[i] <= 1'b0;
+        end
+        if (cur_retire && (tbl_pt_prev_q[i] == cur_idx_q)) begin
+          tbl_pt_wait_q[i] <= 1'b0;
         end
         if (rdc_accept && tbl_id_match[i]) begin
           tbl_tail_q[i] <= 1'b0;
@@ -397,6 +455,7 @@ module bslc_port_rd_ctl (
         tbl_ready_q[tbl_free_idx] <= 1'b0;
         tbl_has_prev_q[tbl_free_idx] <= (|tbl_id_match) &&
             !(cur_retire && (tbl_id_match_idx == cur_idx_q));
+        tbl_pt_wait_q[tbl_free_idx] <= ar_pass && pt_tail_valid_q && !pt_tail_retire;
       end
     end
   end
@@ -414,6 +473,7 @@ module bslc_port_rd_ctl (
     if (rdc_accept) begin
       tbl_id_q[tbl_free_idx]    <= s_axi_arid;
       tbl_prev_q[tbl_free_idx]  <= tbl_id_match_idx;
+      tbl_pt_prev_q[tbl_free_idx] <= pt_tail_q;
       tbl_pass_q[tbl_free_idx]  <= ar_pass;
       tbl_addr_q[tbl_free_idx]  <= s_axi_araddr;
       tbl_left_q[tbl_free_idx]  <= s_axi_arlen;
@@ -430,6 +490,7 @@ module bslc_port_rd_ctl (
   assign rdc_ar_txn    = tbl_free_idx;
   assign rdc_ar_pass   = ar_pass;
   assign rdc_iss_valid = cur_issue;
+  assign rdc_iss_pass  = cur_pass_q;
   assign rdc_iss_slot  = cur_slot_q;
   assign rdc_iss_col   = cur_pass_q ? cur_half_q : cur_addr_q[5];
   assign rdc_iss_id    = cur_id_q;

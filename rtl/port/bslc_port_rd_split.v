@@ -1,4 +1,4 @@
-// Read burst splitter: ROB reservation in acceptance order and line request generation.
+// Read burst splitter: buffer reservation in acceptance order and line request generation.
 module bslc_port_rd_split #(
     parameter PORT = 0
 ) (
@@ -19,10 +19,14 @@ module bslc_port_rd_split #(
     input         ar_pass,
     output        split_ar_full,
 
-    // ROB reservation
+    // ROB and pass-through buffer reservation
     input  [7:0] rob_free_lines,
     input  [6:0] rob_alloc_slot,
+    input  [7:0] ptb_free_pairs,
+    input  [6:0] ptb_alloc_slot,
     output       split_rsv_valid,
+    output       split_rob_rsv,
+    output       split_ptb_rsv,
     output [7:0] split_rsv_lines,
     output [4:0] split_rsv_txn,
     output [6:0] split_rsv_base,
@@ -33,7 +37,7 @@ module bslc_port_rd_split #(
     output [47:0] split_line_req,
     input         voq_rd_take,
 
-    // pass-through read order toward the ROB
+    // pass-through read order toward its buffer
     output       split_ptr_push,
     output [6:0] split_ptr_base,
 
@@ -169,10 +173,14 @@ module bslc_port_rd_split #(
   reg [3:0] pt_ar_qos_q;
 
   // RESERVATION
-  wire split_can_rsv = rob_free_lines >= split_lines_q;
+  // A cacheable read takes ROB lines and a pass-through read takes beat pairs
+  // of its own buffer, both in acceptance order.
+  wire split_can_rsv = split_pass_q ? (ptb_free_pairs >= split_lines_q) :
+      (rob_free_lines >= split_lines_q);
   wire split_rsv = split_valid_q && !split_reserved_q && split_can_rsv;
   wire split_has_slots = split_reserved_q || split_rsv;
-  wire [6:0] split_slot = split_reserved_q ? split_slot_q : rob_alloc_slot;
+  wire [6:0] split_alloc_slot = split_pass_q ? ptb_alloc_slot : rob_alloc_slot;
+  wire [6:0] split_slot = split_reserved_q ? split_slot_q : split_alloc_slot;
 
   // CACHEABLE LINES
   wire split_line_out = split_valid_q && !split_pass_q && split_has_slots;
@@ -224,7 +232,7 @@ module bslc_port_rd_split #(
       split_qos_q       <= head_qos;
     end else begin
       if (split_rsv) begin
-        split_slot_q <= rob_alloc_slot;
+        split_slot_q <= split_alloc_slot;
       end
       if (split_line_fire) begin
         split_left_q    <= split_left_q - 8'd1;
@@ -279,9 +287,11 @@ module bslc_port_rd_split #(
   // OUTPUTS
   assign split_ar_full    = split_fifo_full;
   assign split_rsv_valid  = split_rsv;
+  assign split_rob_rsv    = split_rsv && !split_pass_q;
+  assign split_ptb_rsv    = split_rsv && split_pass_q;
   assign split_rsv_lines  = split_lines_q;
   assign split_rsv_txn    = split_txn_q;
-  assign split_rsv_base   = rob_alloc_slot;
+  assign split_rsv_base   = split_alloc_slot;
   assign split_line_valid = split_line_out;
   assign split_line_slice = split_slice;
   assign split_line_req   = split_req;

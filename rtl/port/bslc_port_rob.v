@@ -1,4 +1,4 @@
-// Port reorder buffer: line and beat writes, slot ring and R output queue.
+// Port reorder buffer: line writes, slot ring, beat reads and R output queue.
 module bslc_port_rob (
     input clk,
     input rst_n,
@@ -11,37 +11,30 @@ module bslc_port_rob (
     input  [511:0] xbar_rsp_data,
     output         port_rsp_busy,
 
-    // pass-through read data
-    input         pt_rvalid,
-    input [255:0] pt_rdata,
-    input [  1:0] pt_rresp,
-    input         pt_rlast,
-
     // slot reservation
-    input        split_rsv_valid,
+    input        split_rob_rsv,
     input  [7:0] split_rsv_lines,
     output [7:0] rob_free_lines,
     output [6:0] rob_alloc_slot,
-    input        split_ptr_push,
-    input  [6:0] split_ptr_base,
 
     // fill state
     output         rob_lfill_valid,
     output [  6:0] rob_lfill_slot,
-    output         rob_bfill_valid,
-    output [  6:0] rob_bfill_slot,
-    output         rob_bfill_half,
-    output [255:0] rob_filled,
+    output [127:0] rob_filled,
 
     // beat issue
     output        rob_iss_credit,
     input         rdc_iss_valid,
+    input         rdc_iss_pass,
     input  [ 6:0] rdc_iss_slot,
     input         rdc_iss_col,
     input  [ 7:0] rdc_iss_id,
     input         rdc_iss_last,
     input  [31:0] rdc_iss_lanes,
     input         rdc_iss_drain,
+
+    // pass-through beats read from their own buffer
+    input [257:0] ptb_rdata,
 
     // upstream R
     output [  7:0] s_axi_rid,
@@ -72,7 +65,7 @@ module bslc_port_rob (
   reg [PORT_SLOT_CNT_W-1:0] rob_alloc_q;
   reg [PORT_SLOT_CNT_W-1:0] rob_free_q;
   reg [BSLC_ROB_LINES-1:0] rob_drained_q;
-  reg [2*BSLC_ROB_LINES-1:0] rob_filled_q;
+  reg [BSLC_ROB_LINES-1:0] rob_filled_q;
 
   wire [PORT_SLOT_CNT_W-1:0] rob_used = rob_alloc_q - rob_free_q;
   wire [PORT_SLOT_CNT_W-1:0] rob_free_count = 8'd128 - rob_used;
@@ -84,7 +77,7 @@ module bslc_port_rob (
       rob_alloc_q <= {PORT_SLOT_CNT_W{1'b0}};
       rob_free_q  <= {PORT_SLOT_CNT_W{1'b0}};
     end else begin
-      if (split_rsv_valid) begin
+      if (split_rob_rsv) begin
         rob_alloc_q <= rob_alloc_q + split_rsv_lines;
       end
       if (rob_reclaim) begin
@@ -93,87 +86,22 @@ module bslc_port_rob (
     end
   end
 
-  // PASS-THROUGH BEAT STAGE
-  // The beat is registered first, and the crossbar is held off for exactly
-  // the cycle in which the registered beat takes the write port.
-  reg         pt_beat_valid_q;
-  reg [255:0] pt_beat_data_q;
-  reg [  1:0] pt_beat_resp_q;
-  reg         pt_beat_last_q;
-  reg [  7:0] pt_beat_count_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pt_beat_valid_q <= 1'b0;
-    end else begin
-      pt_beat_valid_q <= pt_rvalid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pt_rvalid) begin
-      pt_beat_data_q <= pt_rdata;
-      pt_beat_resp_q <= pt_rresp;
-      pt_beat_last_q <= pt_rlast;
-    end
-  end
-
-  // The order queue holds one entry per outstanding read, so it never fills,
-  // and a beat never arrives without an entry. The checker watches both.
-  wire [6:0] pt_order_base;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire       pt_order_empty;
-  wire       pt_order_full;
-  wire [5:0] pt_order_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire       pt_order_pop = pt_beat_valid_q && pt_beat_last_q;
-
-  bslc_fifo #(
-      .WIDTH(BSLC_ROB_IDX_W),
-      .DEPTH(BSLC_MAX_RD_OUT)
-  ) u_pt_order (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (split_ptr_push),
-      .push_data(split_ptr_base),
-      .pop      (pt_order_pop),
-      .pop_data (pt_order_base),
-      .empty    (pt_order_empty),
-      .full     (pt_order_full),
-      .count    (pt_order_count)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pt_beat_count_q <= 8'd0;
-    end else if (pt_beat_valid_q) begin
-      pt_beat_count_q <= pt_beat_last_q ? 8'd0 : pt_beat_count_q + 8'd1;
-    end
-  end
-
-  wire [6:0] pt_beat_slot = pt_order_base + pt_beat_count_q[7:1];
-  wire pt_beat_half = pt_beat_count_q[0];
-
   // WRITE PORT
+  // Slice responses own the write port, so the crossbar is never held off.
   // An EXOKAY never reaches the master, because exclusives are served as
   // normal accesses.
   wire [1:0] xbar_resp_raw = xbar_rsp_meta[BSLC_RSP_RESP_LSB+:BSLC_AXI_RESP_W];
   wire [1:0] xbar_resp = (xbar_resp_raw == BSLC_RESP_EXOKAY) ? BSLC_RESP_OKAY : xbar_resp_raw;
-  wire [1:0] pt_resp = (pt_beat_resp_q == BSLC_RESP_EXOKAY) ? BSLC_RESP_OKAY : pt_beat_resp_q;
   wire [6:0] xbar_slot = xbar_rsp_meta[BSLC_RSP_TOKEN_LSB+:BSLC_TOKEN_W];
-  wire xbar_write = xbar_rsp_valid && !pt_beat_valid_q;
 
-  wire rob_we0 = pt_beat_valid_q ? !pt_beat_half : xbar_write;
-  wire rob_we1 = pt_beat_valid_q ? pt_beat_half : xbar_write;
-  wire [6:0] rob_waddr = pt_beat_valid_q ? pt_beat_slot : xbar_slot;
-  wire [PORT_ROB_COL_W-1:0] rob_wdata0 = pt_beat_valid_q ? {pt_resp, pt_beat_data_q} :
-      {xbar_resp, xbar_rsp_data[255:0]};
-  wire [PORT_ROB_COL_W-1:0] rob_wdata1 = pt_beat_valid_q ? {pt_resp, pt_beat_data_q} :
-      {xbar_resp, xbar_rsp_data[511:256]};
+  wire rob_we = xbar_rsp_valid;
+  wire [6:0] rob_waddr = xbar_slot;
+  wire [PORT_ROB_COL_W-1:0] rob_wdata0 = {xbar_resp, xbar_rsp_data[255:0]};
+  wire [PORT_ROB_COL_W-1:0] rob_wdata1 = {xbar_resp, xbar_rsp_data[511:256]};
 
   // READ PORT
-  wire rob_re0 = rdc_iss_valid && !rdc_iss_col;
-  wire rob_re1 = rdc_iss_valid && rdc_iss_col;
+  wire rob_re0 = rdc_iss_valid && !rdc_iss_pass && !rdc_iss_col;
+  wire rob_re1 = rdc_iss_valid && !rdc_iss_pass && rdc_iss_col;
   wire [PORT_ROB_COL_W-1:0] rob_rdata0;
   wire [PORT_ROB_COL_W-1:0] rob_rdata1;
 
@@ -182,7 +110,7 @@ module bslc_port_rob (
       .DEPTH(BSLC_ROB_LINES)
   ) u_rob_col0 (
       .clk  (clk),
-      .we   (rob_we0),
+      .we   (rob_we),
       .waddr(rob_waddr),
       .wdata(rob_wdata0),
       .re   (rob_re0),
@@ -195,7 +123,7 @@ module bslc_port_rob (
       .DEPTH(BSLC_ROB_LINES)
   ) u_rob_col1 (
       .clk  (clk),
-      .we   (rob_we1),
+      .we   (rob_we),
       .waddr(rob_waddr),
       .wdata(rob_wdata1),
       .re   (rob_re1),
@@ -206,23 +134,18 @@ module bslc_port_rob (
   // FILL AND DRAIN STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rob_filled_q  <= {2 * BSLC_ROB_LINES{1'b0}};
+      rob_filled_q  <= {BSLC_ROB_LINES{1'b0}};
       rob_drained_q <= {BSLC_ROB_LINES{1'b0}};
     end else begin
       for (i = 0; i < BSLC_ROB_LINES; i = i + 1) begin
         if (rob_reclaim && (rob_free_slot == i[6:0])) begin
-          rob_filled_q[2*i+:2] <= 2'b00;
-          rob_drained_q[i]     <= 1'b0;
+          rob_filled_q[i]  <= 1'b0;
+          rob_drained_q[i] <= 1'b0;
         end else begin
-          if (rob_waddr == i[6:0]) begin
-            if (rob_we0) begin
-              rob_filled_q[2*i] <= 1'b1;
-            end
-            if (rob_we1) begin
-              rob_filled_q[2*i+1] <= 1'b1;
-            end
+          if (rob_we && (rob_waddr == i[6:0])) begin
+            rob_filled_q[i] <= 1'b1;
           end
-          if (rdc_iss_valid && rdc_iss_drain && (rdc_iss_slot == i[6:0])) begin
+          if (rdc_iss_valid && !rdc_iss_pass && rdc_iss_drain && (rdc_iss_slot == i[6:0])) begin
             rob_drained_q[i] <= 1'b1;
           end
         end
@@ -232,11 +155,13 @@ module bslc_port_rob (
 
   // BEAT PIPELINE
   reg        rd_s1_valid_q;
+  reg        rd_s1_pass_q;
   reg        rd_s1_col_q;
   reg [ 7:0] rd_s1_id_q;
   reg        rd_s1_last_q;
   reg [31:0] rd_s1_lanes_q;
   reg        rd_s2_valid_q;
+  reg        rd_s2_pass_q;
   reg        rd_s2_col_q;
   reg [ 7:0] rd_s2_id_q;
   reg        rd_s2_last_q;
@@ -254,12 +179,14 @@ module bslc_port_rob (
 
   always @(posedge clk) begin
     if (rdc_iss_valid) begin
+      rd_s1_pass_q  <= rdc_iss_pass;
       rd_s1_col_q   <= rdc_iss_col;
       rd_s1_id_q    <= rdc_iss_id;
       rd_s1_last_q  <= rdc_iss_last;
       rd_s1_lanes_q <= rdc_iss_lanes;
     end
     if (rd_s1_valid_q) begin
+      rd_s2_pass_q  <= rd_s1_pass_q;
       rd_s2_col_q   <= rd_s1_col_q;
       rd_s2_id_q    <= rd_s1_id_q;
       rd_s2_last_q  <= rd_s1_last_q;
@@ -272,7 +199,11 @@ module bslc_port_rob (
   reg  [   BSLC_BEAT_W-1:0] rd_s2_data;
 
   always @(*) begin
-    rd_s2_word = rd_s2_col_q ? rob_rdata1 : rob_rdata0;
+    if (rd_s2_pass_q) begin
+      rd_s2_word = ptb_rdata;
+    end else begin
+      rd_s2_word = rd_s2_col_q ? rob_rdata1 : rob_rdata0;
+    end
     for (i = 0; i < BSLC_BEAT_BYTES; i = i + 1) begin
       rd_s2_data[8*i+:8] = rd_s2_lanes_q[i] ? rd_s2_word[8*i+:8] : 8'd0;
     end
@@ -307,14 +238,11 @@ module bslc_port_rob (
       {{ROUT_CNT_W{1'b0}}, rd_s2_valid_q};
 
   // OUTPUTS
-  assign port_rsp_busy   = pt_beat_valid_q;
+  assign port_rsp_busy   = 1'b0;
   assign rob_free_lines  = rob_free_count;
   assign rob_alloc_slot  = rob_alloc_q[6:0];
-  assign rob_lfill_valid = xbar_write;
+  assign rob_lfill_valid = rob_we;
   assign rob_lfill_slot  = xbar_slot;
-  assign rob_bfill_valid = pt_beat_valid_q;
-  assign rob_bfill_slot  = pt_beat_slot;
-  assign rob_bfill_half  = pt_beat_half;
   assign rob_filled      = rob_filled_q;
   assign rob_iss_credit  = rout_committed < ROUT_LIMIT;
   assign s_axi_rid       = rout_out[ROUT_W-1-:8];

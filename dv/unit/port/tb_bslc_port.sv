@@ -290,6 +290,7 @@ module tb_bslc_port #(
   int unsigned rd_done_cached = 0;  // cacheable reads completed
   int unsigned pt_rd_open = 0;  // pass-through reads queued and not completed
   int unsigned pt_beats_in = 0;  // pass-through R beats delivered to the port
+  ax_t pt_rd_accepted[$];  // pass-through reads complete in acceptance order
   int unsigned wr_done = 0;
   int unsigned beats_checked = 0;
 
@@ -340,7 +341,7 @@ module tb_bslc_port #(
     logic [33:0]     la;
   } sl_rsp_t;
 
-  int unsigned busy_conflicts = 0;  // cycles a ready response waited for a pass-through beat
+  int unsigned busy_conflicts = 0;  // cycles a slice response met a pass-through beat
   sl_rsp_t rsp_pool[$];
   sl_rsp_t ack_pool[4][$];
   int rsp_pick = -1;
@@ -422,6 +423,7 @@ module tb_bslc_port #(
         rec.exp_resp[n] = ar_cur.pass ? line_resp(ar_cur.addr >> 6) : line_resp(a >> 6);
       end
       rd_pending[ar_cur.id].push_back(rec);
+      if (ar_cur.pass) pt_rd_accepted.push_back(ar_cur);
       rd_outstanding++;
       last_ar_cycle = cycle;
       ar_active     = 1'b0;
@@ -484,8 +486,18 @@ module tb_bslc_port #(
           void'(rd_pending[s_axi_rid].pop_front());
           rd_outstanding--;
           rd_done++;
-          if (rec.ax.pass) pt_rd_open--;
-          else rd_done_cached++;
+          if (rec.ax.pass) begin
+            pt_rd_open--;
+            if (pt_rd_accepted.size() == 0 || pt_rd_accepted[0].id != rec.ax.id ||
+                pt_rd_accepted[0].addr != rec.ax.addr) begin
+              $error("pass-through read ID %0h addr %h completed ahead of an older one", s_axi_rid,
+                     rec.ax.addr);
+              errors++;
+            end
+            if (pt_rd_accepted.size() != 0) void'(pt_rd_accepted.pop_front());
+          end else begin
+            rd_done_cached++;
+          end
           mark_lines(rec.ax, 1'b0, -1);
         end else begin
           rd_pending[s_axi_rid][0] = rec;
@@ -668,7 +680,6 @@ module tb_bslc_port #(
     rsp_pick       = -1;
     ready_idx.delete();
     foreach (rsp_pool[k]) if (rsp_pool[k].due <= cycle) ready_idx.push_back(k);
-    if (rst_n && port_rsp_busy && ready_idx.size() != 0) busy_conflicts++;
     if (rst_n && !port_rsp_busy && ready_idx.size() != 0) begin
       rsp_pick       = in_order_rsp ? ready_idx[0] : ready_idx[$urandom%ready_idx.size()];
       xbar_rsp_valid = 1'b1;
@@ -806,7 +817,13 @@ module tb_bslc_port #(
     end
   end
 
-  always @(posedge clk) if (rst_n && pt_rvalid) pt_beats_in++;
+  logic pt_rvalid_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && pt_rvalid) pt_beats_in++;
+    if (rst_n && xbar_rsp_valid && (pt_rvalid || pt_rvalid_q)) busy_conflicts++;
+    pt_rvalid_q <= pt_rvalid;
+  end
 
   // R beats are sampled by the port in every cycle, so the model only paces them.
   always @(negedge clk) begin
@@ -1214,6 +1231,7 @@ module tb_bslc_port #(
     rd_outstanding = 0;
     wr_outstanding = 0;
     pt_rd_open     = 0;
+    pt_rd_accepted.delete();
     line_rd_busy.delete();
     line_wr_busy.delete();
     rsp_pool.delete();
@@ -1384,9 +1402,9 @@ module tb_bslc_port #(
         break;
       end
     end
-    if (dut.u_rob.rob_used != 0 || dut.u_wbuf.ring_used != 0) begin
-      $error("buffers not empty at the end: ROB %0d, write buffer %0d lines", dut.u_rob.rob_used,
-             dut.u_wbuf.ring_used);
+    if (dut.u_rob.rob_used != 0 || dut.u_ptb.ring_used != 0 || dut.u_wbuf.ring_used != 0) begin
+      $error("buffers not empty at the end: ROB %0d, pass-through %0d, write buffer %0d lines",
+             dut.u_rob.rob_used, dut.u_ptb.ring_used, dut.u_wbuf.ring_used);
       errors++;
     end
     $display("STATS reads %0d writes %0d beats %0d bytes written %0d busy conflicts %0d", rd_done,
