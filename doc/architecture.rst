@@ -87,16 +87,21 @@ Each upstream port has its own ingress unit.
 * Reads are accepted while fewer than 32 are outstanding. A burst is cut into
   line requests by the rule of the interface specification (Transactions,
   Cacheable transactions).
-* The reorder buffer (ROB) is a ring of 128 lines of 512 bits, with slots
-  handed out in acceptance order. A cacheable read reserves all of its lines
-  at once before its first line request leaves, and a pass-through read
-  reserves ceil(beats/2) lines before its AR goes downstream. Slots come back
-  in ring order once their last beat has been sent. A response therefore
+* Read data waits in one of two buffers. The reorder buffer (ROB) holds the
+  lines of cacheable reads and the pass-through buffer holds the beats of
+  pass-through reads. Each has its own write port, so neither source ever
+  waits for the other.
+* Reads reserve buffer space in acceptance order, one read at a time, and a
+  read that does not fit holds up the reads behind it. A cacheable read
+  reserves all of its lines at once before its first line request leaves.
+  A pass-through read reserves all of its beats before its AR goes
+  downstream, because the downstream RREADY is always high. Space comes back
+  in ring order once its last beat has been sent. A response therefore
   always has a place to land, and first-come reservation keeps a long read
-  from being starved by short ones. With line requests of one ID issued in
-  transaction order, the ROB cannot deadlock.
-* R beats leave in order within an ID. The interleaving rule between IDs is
-  the one in the Ordering section of the interface specification.
+  from being starved by short ones.
+* R beats leave in order within an ID, across both buffers. The
+  interleaving rule between IDs is the one in the Ordering section of the
+  interface specification.
 * Writes are accepted while fewer than 16 are outstanding. W data and strobes
   fill the write buffer (128 lines, 8 KiB, enough for one 256-beat burst),
   and no W beat is taken ahead of its AW. A cacheable line is issued as soon
@@ -111,14 +116,63 @@ Each upstream port has its own ingress unit.
   request, and a line takes 4 cycles from the slice response to its first R
   beat.
 
+Read buffers
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Buffer
+     - Size
+     - Written by
+     - Reserved per read
+   * - ROB
+     - 128 lines of 512 bits
+     - one slice response line per cycle
+     - one line per line request
+   * - Pass-through buffer
+     - 256 beats of 256 bits, in 128 pairs
+     - one downstream beat per cycle
+     - ceil((ARLEN + 1) / 2) pairs
+
+Both are 1R1W RAMs with the response code stored beside each beat. The
+pass-through buffer is counted in pairs so that its index runs parallel to
+a ROB slot, and the R scheduler treats a pair like a line of two beats. A
+256-beat read needs the whole pass-through buffer and gets it once the reads
+ahead of it have drained, because no later read can reserve first.
+
+The R scheduler reads one beat per cycle from either buffer. It keeps a
+current and a next transaction. A read is a candidate once its older same-ID
+read, of either class, has sent its last beat.
+
+* Cacheable candidates are picked round-robin over the read table.
+* Pass-through reads complete in acceptance order. Each one records the
+  pass-through read accepted before it and becomes a candidate when that
+  read has sent its last beat, or already while that read is current. Its
+  beats arrive only after all of the older read's beats, so the older read
+  never gives way to it.
+* When both classes have a candidate, the pick alternates between them.
+* A read whose first beat has arrived is preferred over one still waiting,
+  and a read gives up R only at the points that the interleaving rule
+  allows.
+
+A ready cacheable read therefore waits behind at most two pass-through reads
+(the current one and the next one already picked), however long the
+pass-through stream runs, and a pass-through read gets every second turn
+against cacheable traffic. Neither a slice response nor a pass-through beat
+ever waits for a write port.
+
+Pass-through traffic
+~~~~~~~~~~~~~~~~~~~~
+
 Pass-through traffic (Device and Normal non-cacheable) bypasses the split
 and goes whole to downstream master ``p`` with ID 0x80. A pass-through write
 is stored and forwarded. Its AW is presented only when the whole burst is in
 the write buffer, so a slow upstream master can never hold the shared
-downstream W channel. The returning beats of a pass-through read take the
-ROB write port ahead of slice responses (the port raises ``port_rsp_busy``
-for those cycles), because the
-downstream RREADY is always high and the beats cannot wait.
+downstream W channel. The beats of a pass-through read are registered once
+and written into the pass-through buffer at the pair that the read reserved,
+in the order of an internal queue of read bases.
 
 Crossbar
 --------
@@ -137,7 +191,9 @@ pulses when the slice frees an entry.
 
 On the response side each slice returns whole lines with a response code and
 the ROB slot, and write acknowledgements. Each port ROB has one write port,
-given to pass-through beats first and then round-robin among the slices.
+shared round-robin among the slices. Pass-through beats go to their own
+buffer, so the port always takes a granted response in the cycle it
+arrives and never holds a slice off.
 Write acknowledgements need no arbitration, since a port takes up to four per
 cycle. Responses pass the crossbar combinationally, and acknowledgements
 arrive one cycle later. The internal paths are a line wide, which gives the
