@@ -260,7 +260,8 @@ module bslc_port_rd_ctl (
   wire         arb_pool_pass = arb_any_ready ? arb_ready_pass : arb_base_pass;
   wire         arb_pool_cache = arb_any_ready ? arb_ready_cache : arb_base_cache;
   wire         arb_pick_pass = arb_pool_pass && (!arb_last_pass_q || !arb_pool_cache);
-  wire [N-1:0] arb_req = arb_pool & (arb_pick_pass ? tbl_pass_q : ~tbl_pass_q);
+  wire [N-1:0] arb_req_pass = arb_pool & tbl_pass_q;
+  wire [N-1:0] arb_req_cache = arb_pool & ~tbl_pass_q;
 
   // ROUND-ROBIN PICK
   // The lowest request at or above the pointer wins, else the lowest of all.
@@ -289,16 +290,22 @@ module bslc_port_rd_ctl (
     end
   endfunction
 
-  // A pass-through request has a single bit, so the pointer only matters to
-  // the cacheable class.
-  reg  [N-1:0] arb_mask_q;  // at or above the next requester in turn
-  reg  [N-1:0] arb_mask_next;
-  wire [N-1:0] arb_req_masked = arb_req & arb_mask_q;
-  wire [  4:0] arb_idx = (|arb_req_masked) ? lowest_index(arb_req_masked) : lowest_index(arb_req);
+  // A pass-through request has a single bit, so the pointer only serves the
+  // cacheable class. Both picks run in parallel with the class choice, which
+  // only steers the result.
+  reg [N-1:0] arb_mask_q;  // at or above the next requester in turn
+  reg [N-1:0] arb_mask_next;
+  wire [N-1:0] arb_req_masked = arb_req_cache & arb_mask_q;
+  wire [4:0] arb_masked_idx = lowest_index(arb_req_masked);
+  wire [4:0] arb_wrap_idx = lowest_index(arb_req_cache);
+  wire [4:0] arb_cache_idx = (|arb_req_masked) ? arb_masked_idx : arb_wrap_idx;
+  wire [4:0] arb_pass_idx = lowest_index(arb_req_pass);
+  wire [4:0] arb_idx = arb_pick_pass ? arb_pass_idx : arb_cache_idx;
+  wire arb_any = arb_pool_pass || arb_pool_cache;
 
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      arb_mask_next[i] = (i[4:0] > arb_idx);
+      arb_mask_next[i] = (i[4:0] > arb_cache_idx);
     end
   end
 
@@ -306,7 +313,7 @@ module bslc_port_rd_ctl (
     if (!rst_n) begin
       arb_mask_q      <= {N{1'b1}};
       arb_last_pass_q <= 1'b0;
-    end else if ((cur_take_arb || next_fill) && (|arb_req)) begin
+    end else if ((cur_take_arb || next_fill) && arb_any) begin
       arb_last_pass_q <= arb_pick_pass;
       if (!arb_pick_pass) begin
         arb_mask_q <= arb_mask_next;
