@@ -9,10 +9,12 @@ const
   RETRY_DEPTH: 3;        -- one per demand op, so admission never waits for a slot
   DEMAND_OPS: 3;         -- new requests in one run
 
-  -- Setting one of these to false brings back the counterexample it removes.
+  -- Flipping one of these brings back the counterexample it removes.
   LEVEL_READY: true;     -- retry readiness is a level test, else a wake-up edge
-  S6_BYPASS: true;       -- S6 also compares against the S8 allocation of the same cycle
   DEST_OTHER_BANK: true; -- a destination never sits in the bank of its source
+  CAPTURE_RAW: true;     -- the row-read pass is a RAW writer of its row in every bank
+  S4_NEW_POINTER: true;  -- the S4 row select sees the P that this cycle's S8 writes
+  S8_BYPASS: false;      -- S6 and S7 also compare against the S8 allocation of the cycle
 
 type
   bank_t: 0..BANKS-1;
@@ -27,6 +29,7 @@ type
   retry_count_t: 0..RETRY_DEPTH;
   holder_index_t: 0..1;
   budget_t: 0..DEMAND_OPS;
+  behind_t: 0..2;
 
   tag_t: record
     valid: boolean;
@@ -54,10 +57,11 @@ type
     replay: boolean;
     entry: retry_index_t;
     tracker: rtrk_t;
+    behind: behind_t;                 -- cycles behind a row-read pass at S0, 0 if none
     row: array [bank_t] of row_t;     -- S4
     key: array [bank_t] of key_t;     -- S4
     snap: array [bank_t] of tag_t;    -- S5 read, S6 register
-    line_lock: holder_t;              -- S6 and S7 compares
+    line_lock: holder_t;              -- S6 compare
     row_lock: array [bank_t] of holder_t;
   end;
 
@@ -73,6 +77,8 @@ type
     line: line_t;
   end;
 
+  -- A tracker holds the line lock and its source location while captured
+  -- and while its destination pass is in flight, then its destination.
   rtrk_state_t: enum { T_FREE, T_CAPTURED, T_MOVING, T_MOVED };
 
   rtrk_entry_t: record
@@ -91,7 +97,7 @@ type
     awake: boolean;      -- edge readiness only
   end;
 
-  reloc_state_t: enum { R_IDLE, R_STOP, R_LAST, R_DONE };
+  reloc_state_t: enum { R_RUN, R_DONE };
 
   inject_t: enum { I_NONE, I_READ_0, I_READ_1, I_WRITE_0, I_WRITE_1, I_REPLAY,
                    I_CAPTURE, I_DEST_0, I_DEST_1 };
@@ -110,6 +116,7 @@ var
   s8: op_t;
   reloc: reloc_state_t;
   pointer: pointer_t;
+  stop: boolean;                           -- flop, row P is stopped for demand fills
   capture_busy: boolean;
   dirty_line: array [line_t] of boolean;  -- the newest data of the line is on chip and dirty
   issued: budget_t;
@@ -127,10 +134,10 @@ begin
   endif;
 end;
 
-function select_key(l: line_t; b: bank_t): key_t;
+function select_key(l: line_t; b: bank_t; p: pointer_t): key_t;
 begin
   if reloc = R_DONE then return 1; endif;
-  if reloc != R_IDLE & key_row(l, 0, b) < pointer then return 1; endif;
+  if key_row(l, 0, b) < p then return 1; endif;
   return 0;
 end;
 
@@ -160,7 +167,7 @@ end;
 
 function rtrk_holds_line(t: rtrk_t; l: line_t): boolean;
 begin
-  return rtrk[t].state != T_FREE & rtrk[t].line = l;
+  return (rtrk[t].state = T_CAPTURED | rtrk[t].state = T_MOVING) & rtrk[t].line = l;
 end;
 
 function rtrk_holds_row(t: rtrk_t; b: bank_t; r: row_t): boolean;
@@ -185,7 +192,7 @@ begin
     if h.on_line then return rtrk_holds_line(h.index, l); endif;
     return rtrk_holds_row(h.index, h.bank, h.row);
   case H_OLDER: return older_same_line(position, l);
-  case H_ROW: return reloc = R_STOP & pointer = h.row;
+  case H_ROW: return reloc = R_RUN & pointer <= h.row;
   endswitch;
 end;
 
@@ -274,10 +281,12 @@ begin
   endfor;
 end;
 
--- RAW wait at S4 against older ops at S5 to S7 that may write one of its rows
+-- RAW wait at S4 against older ops at S5 to S7 that may write one of its rows.
+-- The row-read pass writes no tag, but it counts as a writer of row P in
+-- every bank.
 function may_write(o: op_t): boolean;
 begin
-  return o.valid & o.kind != OP_CAPTURE;
+  return o.valid & (CAPTURE_RAW | o.kind != OP_CAPTURE);
 end;
 
 function shares_row(a: op_t; o: op_t): boolean;
@@ -285,14 +294,14 @@ begin
   return exists b: bank_t do a.row[b] = o.row[b] endexists;
 end;
 
-procedure select_rows(var o: op_t);
+procedure select_rows(var o: op_t; p: pointer_t);
 begin
   for b: bank_t do
     if o.kind = OP_CAPTURE then
       o.key[b] := 0;
-      o.row[b] := pointer;
+      o.row[b] := p;
     else
-      o.key[b] := select_key(o.line, b);
+      o.key[b] := select_key(o.line, b, p);
       o.row[b] := key_row(o.line, o.key[b], b);
     endif;
   endfor;
@@ -304,6 +313,11 @@ begin
   undefine o;
   o.valid := false;
   return o;
+end;
+
+function trackers_free(): boolean;
+begin
+  return forall t: rtrk_t do rtrk[t].state = T_FREE endforall;
 end;
 
 procedure remove_retry(i: retry_index_t);
@@ -321,6 +335,8 @@ begin
 end;
 
 -- START
+-- The transition runs from the start. With P at 0 and no row stopped, every
+-- lookup uses the retiring key, as before a transition.
 startstate
 begin
   for b: bank_t do
@@ -339,8 +355,9 @@ begin
   s6 := bubble();
   s7 := bubble();
   s8 := bubble();
-  reloc := R_IDLE;
+  reloc := R_RUN;
   pointer := 0;
+  stop := false;
   capture_busy := false;
   for l: line_t do dirty_line[l] := false; endfor;
   issued := 0;
@@ -355,8 +372,7 @@ rule "cycle"
   (victim = 0 | (s8.valid & s8.kind != OP_CAPTURE)) &
   !(issued = DEMAND_OPS & (inject = I_READ_0 | inject = I_READ_1 |
                            inject = I_WRITE_0 | inject = I_WRITE_1)) &
-  !(inject = I_CAPTURE & !(reloc = R_STOP & !capture_busy &
-     (forall t: rtrk_t do rtrk[t].state = T_FREE endforall) &
+  !(inject = I_CAPTURE & !(reloc = R_RUN & stop & !capture_busy & trackers_free() &
      !(exists m: mshr_t do mshr[m].valid & mshr[m].row = pointer endexists))) &
   !(inject = I_DEST_0 & rtrk[0].state != T_CAPTURED) &
   !(inject = I_DEST_1 & rtrk[1].state != T_CAPTURED) &
@@ -364,15 +380,17 @@ rule "cycle"
 ==>
 var
   n6: op_t; n7: op_t; n8: op_t; o: op_t; incoming: op_t;
-  hit: boolean; hb: bank_t; found: boolean; vb: bank_t; two: boolean;
+  hit: boolean; hb: bank_t; found: boolean; vb: bank_t;
   fresh_mshr: boolean; fresh_wbt: boolean; fresh_rtrk: boolean; fresh_retry: boolean;
-  fm: mshr_t; ft0: boolean; ft1: boolean; stall: boolean; h: holder_t;
+  fm: mshr_t; ft0: boolean; ft1: boolean; stall: boolean;
   position: retry_count_t; written: array [bank_t] of boolean; victim_ok: array [bank_t] of boolean;
   pick: retry_index_t; mover: rtrk_t; fail: holder_t; commit_ok: boolean;
+  cycle_pointer: pointer_t;
 begin
   fresh_mshr := false; fresh_wbt := false; fresh_rtrk := false; fresh_retry := false;
   fm := 0; ft0 := false; ft1 := false;
   for b: bank_t do written[b] := false; endfor;
+  cycle_pointer := pointer;
 
   -- S5 READ AND S6 COMPARE, before this cycle's commit
   n6 := s5;
@@ -391,6 +409,7 @@ begin
     fail := no_holder();
     commit_ok := false;
     if o.kind = OP_CAPTURE then
+      -- capture every valid retiring-key entry of the row, then P moves on
       for b: bank_t do
         assert o.snap[b] = tag[b][o.row[b]] "capture commits a row that changed after its read";
         if o.snap[b].valid & o.snap[b].epoch = 0 then
@@ -404,17 +423,20 @@ begin
           if b = 0 then ft0 := true; else ft1 := true; endif;
         endif;
       endfor;
+      assert pointer = o.row[0] "row-read pass of a row other than P";
+      pointer := pointer + 1;
+      stop := false;
       capture_busy := false;
-      reloc := (pointer = ROWS) ? R_LAST : R_STOP;
     else
       -- squash behind an older entry of the same line
       position := o.replay ? o.entry : RETRY_DEPTH;
       if o.kind != OP_DEST & older_same_line(position, o.line) then
         fail.kind := H_OLDER;
       elsif o.line_lock.kind != H_NONE then
-        if o.kind = OP_WR & o.line_lock.kind = H_RTRK &
-           rtrk[o.line_lock.index].state = T_CAPTURED then
-          -- write merged into the swap buffer of a line in motion
+        if o.kind = OP_WR & o.line_lock.kind = H_RTRK then
+          -- write merged into the swap entry of a captured line
+          assert rtrk_holds_line(o.line_lock.index, o.line)
+                 "write merges into a line that has left its tracker";
           rtrk[o.line_lock.index].dirty := true;
           dirty_line[o.line] := true;
           commit_ok := true;
@@ -430,9 +452,12 @@ begin
         endfor;
         if hit then
           assert o.kind != OP_DEST "destination pass hits its own line";
-          if o.row_lock[hb].kind != H_NONE then
+          -- a tracker location lock only excludes victims
+          if o.row_lock[hb].kind = H_MSHR then
             fail := o.row_lock[hb];
           else
+            assert !(o.row_lock[hb].kind = H_RTRK & rtrk_holds_line(o.row_lock[hb].index, o.line))
+                   "hit on the source of a captured line";
             assert tag[hb][o.row[hb]] = o.snap[hb] "hit commits an entry that changed after its read";
             if o.kind = OP_WR then
               tag[hb][o.row[hb]].dirty := true;
@@ -442,34 +467,31 @@ begin
             commit_ok := true;
           endif;
         else
-          -- Victim candidates are unlocked and invalid first. Only demand
-          -- misses keep out of the stopped row, because the capture of that
-          -- row waits for the destination passes of the row before it.
-          found := false;
+          -- Candidates are unlocked. Demand misses keep out of the stopped
+          -- row and prefer invalid entries. A destination pass keeps out of
+          -- its source bank and prefers an invalid entry in a next-key row.
           for b: bank_t do
             victim_ok[b] := o.row_lock[b].kind = H_NONE &
-                            !(reloc = R_STOP & o.key[b] = 0 & o.row[b] = pointer &
-                              o.kind != OP_DEST) &
+                            !(o.kind != OP_DEST & stop & o.row[b] = pointer) &
                             !(DEST_OTHER_BANK & o.kind = OP_DEST & b = rtrk[o.tracker].bank);
           endfor;
-          for b: bank_t do
-            if victim_ok[b] & !o.snap[b].valid then
-              if !found then vb := b; found := true; elsif b = victim then vb := b; endif;
+          found := false;
+          for level: 0..2 do
+            if !found then
+              for b: bank_t do
+                if victim_ok[b] &
+                   (level = 2 | (!o.snap[b].valid & (level = 1 | (o.kind = OP_DEST & o.key[b] = 1)))) then
+                  if !found then vb := b; found := true; elsif b = victim then vb := b; endif;
+                endif;
+              endfor;
             endif;
           endfor;
           if !found then
             for b: bank_t do
-              if victim_ok[b] then
-                if !found then vb := b; found := true; elsif b = victim then vb := b; endif;
-              endif;
-            endfor;
-          endif;
-          if !found then
-            for b: bank_t do
               if o.row_lock[b].kind != H_NONE then fail := o.row_lock[b]; endif;
             endfor;
-            if fail.kind = H_NONE then
-              assert pointer < ROWS "candidates excluded with nothing to wait for";
+            if fail.kind = H_NONE & o.kind != OP_DEST then
+              assert stop & pointer < ROWS "candidates excluded with nothing to wait for";
               fail.kind := H_ROW; fail.row := pointer;
             endif;
           else
@@ -560,19 +582,19 @@ begin
   endif;
 
   -- S7 AND S6 BYPASS OF THE NEW ALLOCATION
-  merge_compare(n8, true, fresh_mshr, fresh_wbt, fresh_rtrk, fresh_retry, fm, ft0, ft1);
-  if S6_BYPASS then
+  if S8_BYPASS then
+    merge_compare(n8, true, fresh_mshr, fresh_wbt, fresh_rtrk, fresh_retry, fm, ft0, ft1);
     merge_compare(n7, true, fresh_mshr, fresh_wbt, fresh_rtrk, fresh_retry, fm, ft0, ft1);
   endif;
 
-  if reloc = R_LAST & forall t: rtrk_t do rtrk[t].state = T_FREE endforall then
+  if reloc = R_RUN & pointer = ROWS & trackers_free() then
     reloc := R_DONE;
   endif;
 
   -- S4 ROW SELECT AND RAW
   stall := false;
   if s4.valid then
-    select_rows(s4);
+    select_rows(s4, S4_NEW_POINTER ? pointer : cycle_pointer);
     if (may_write(s5) & shares_row(s4, s5)) | (may_write(s6) & shares_row(s4, s6)) |
        (may_write(s7) & shares_row(s4, s7)) then
       stall := true;
@@ -586,7 +608,6 @@ begin
     s5 := bubble();
   else
     s5 := s4;
-    if s5.valid & s5.kind = OP_CAPTURE then pointer := pointer + 1; endif;
 
     -- S0 ARBITRATION
     incoming := bubble();
@@ -623,6 +644,15 @@ begin
       incoming.replay := false;
       rtrk[mover].state := T_MOVING;
     endswitch;
+    if incoming.valid & (incoming.kind = OP_RD | incoming.kind = OP_WR) then
+      if s5.valid & s5.kind = OP_CAPTURE then
+        incoming.behind := 1;
+      elsif !s5.valid & s6.valid & s6.kind = OP_CAPTURE then
+        incoming.behind := 2;
+      else
+        incoming.behind := 0;
+      endif;
+    endif;
     s4 := incoming;
   endif;
 end;
@@ -668,18 +698,18 @@ ruleset t: rtrk_t do
         retry[i].awake := true;
       endif;
     endfor;
-    if reloc = R_LAST & forall u: rtrk_t do rtrk[u].state = T_FREE endforall then
+    if reloc = R_RUN & pointer = ROWS & trackers_free() then
       reloc := R_DONE;
     endif;
   end;
 endruleset;
 
-rule "start transition"
-  reloc = R_IDLE
+-- The stop flop of the next row rises between cycles once a row is owed.
+rule "stop row"
+  reloc = R_RUN & !stop & !capture_busy & pointer < ROWS
 ==>
 begin
-  reloc := R_STOP;
-  pointer := 0;
+  stop := true;
 end;
 
 -- PROPERTIES
@@ -693,10 +723,17 @@ invariant "line resident at most once"
     endforall endforall endforall endforall
   endforall;
 
+-- The residency check of the specification, with the exception of a captured
+-- source entry that still waits for its destination pass
 invariant "entry sits where its epoch indexes it"
   forall b: bank_t do forall r: row_t do
     tag[b][r].valid ->
-    (key_row(tag[b][r].line, tag[b][r].epoch, b) = r & (reloc != R_DONE | tag[b][r].epoch = 1))
+    (key_row(tag[b][r].line, tag[b][r].epoch, b) = r &
+     (reloc = R_DONE -> tag[b][r].epoch = 1) &
+     (reloc = R_RUN & tag[b][r].epoch = 0 ->
+        (r >= pointer | exists t: rtrk_t do rtrk_holds_line(t, tag[b][r].line) &
+                                            rtrk[t].bank = b & rtrk[t].row = r endexists)) &
+     (reloc = R_RUN & tag[b][r].epoch = 1 -> key_row(tag[b][r].line, 0, b) < pointer))
   endforall endforall;
 
 invariant "line lock exclusive"
@@ -719,10 +756,42 @@ invariant "dirty data kept exactly once"
     dirty_line[l] =
       ((exists b: bank_t do exists r: row_t do
           tag[b][r].valid & tag[b][r].line = l & tag[b][r].dirty endexists endexists) |
-       (exists t: rtrk_t do rtrk[t].state != T_FREE & rtrk[t].state != T_MOVED &
-          rtrk[t].line = l & rtrk[t].dirty endexists))
+       (exists t: rtrk_t do rtrk_holds_line(t, l) & rtrk[t].dirty endexists))
   endforall;
 
-liveness "every op completes"
+liveness "every op completes and the transition ends"
   retry_count = 0 & !s4.valid & !s5.valid & !s6.valid & !s7.valid & !s8.valid &
-  (forall t: rtrk_t do rtrk[t].state = T_FREE endforall);
+  reloc = R_DONE;
+
+-- Reachability of the cases that the relocation rules are about
+cover "read one cycle behind a row-read pass meets the line lock"
+  s8.valid & s8.kind = OP_RD & s8.behind = 1 & s8.line_lock.kind = H_RTRK;
+
+cover "read two cycles behind a row-read pass meets the line lock"
+  s8.valid & s8.kind = OP_RD & s8.behind = 2 & s8.line_lock.kind = H_RTRK;
+
+cover "write one cycle behind a row-read pass merges into the swap entry"
+  s8.valid & s8.kind = OP_WR & s8.behind = 1 & s8.line_lock.kind = H_RTRK;
+
+cover "op on a line in the captured row leaves S4 as the pass commits"
+  s8.valid & s8.kind = OP_CAPTURE & s4.valid & s4.kind != OP_CAPTURE &
+  exists b: bank_t do key_row(s4.line, 0, b) = s8.row[b] endexists;
+
+cover "destination pass evicts a dirty line"
+  s8.valid & s8.kind = OP_DEST & s8.line_lock.kind = H_NONE &
+  exists b: bank_t do b != rtrk[s8.tracker].bank & s8.snap[b].valid & s8.snap[b].dirty &
+                      s8.row_lock[b].kind = H_NONE endexists;
+
+cover "destination pass places its line in the stopped row"
+  exists t: rtrk_t do rtrk[t].state = T_MOVED & stop & rtrk[t].row = pointer endexists;
+
+cover "hit at a destination before its release"
+  s8.valid & (s8.kind = OP_RD | s8.kind = OP_WR) & s8.line_lock.kind = H_NONE &
+  exists b: bank_t do s8.row_lock[b].kind = H_RTRK & s8.snap[b].valid &
+                      s8.snap[b].line = s8.line endexists;
+
+cover "demand miss waits for the stopped row"
+  exists i: retry_index_t do i < retry_count & retry[i].holder.kind = H_ROW endexists;
+
+cover "both trackers captured"
+  rtrk[0].state != T_FREE & rtrk[1].state != T_FREE;
