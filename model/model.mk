@@ -23,7 +23,8 @@ $(MODEL_BUILD)/%.c: $(MODEL_DIR)/%.m
 $(MODEL_BUILD)/%.bin: $(MODEL_BUILD)/%.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
 
-# A run that finds an error, or does not finish within the limit, fails.
+# A run that finds an error, leaves a cover property unhit or does not finish
+# within the limit fails.
 $(addprefix model-,$(MODEL_NAMES)): model-%: $(MODEL_BUILD)/%.bin
 	@echo "model: checking $*"
 	@timeout $(MODEL_LIMIT) $< > $(MODEL_BUILD)/$*.log 2>&1; status=$$?; \
