@@ -12,6 +12,7 @@ const
   -- Flipping one of these brings back the counterexample it removes.
   LEVEL_READY: true;     -- retry readiness is a level test, else a wake-up edge
   DEST_OTHER_BANK: true; -- a destination never sits in the bank of its source
+  DEST_STOPPED_ROW: true; -- a destination pass may use the stopped row
   CAPTURE_RAW: true;     -- the row-read pass is a RAW writer of its row in every bank
   S4_NEW_POINTER: true;  -- the S4 row select sees the P that this cycle's S8 writes
   S8_BYPASS: false;      -- S6 and S7 also compare against the S8 allocation of the cycle
@@ -472,7 +473,7 @@ begin
           -- its source bank and prefers an invalid entry in a next-key row.
           for b: bank_t do
             victim_ok[b] := o.row_lock[b].kind = H_NONE &
-                            !(o.kind != OP_DEST & stop & o.row[b] = pointer) &
+                            !((o.kind != OP_DEST | !DEST_STOPPED_ROW) & stop & o.row[b] = pointer) &
                             !(DEST_OTHER_BANK & o.kind = OP_DEST & b = rtrk[o.tracker].bank);
           endfor;
           found := false;
