@@ -314,24 +314,37 @@ The tag pipeline takes one operation per cycle.
    * - S0
      - Arbitration in priority order: MSHR-issued passes, ready retry
        entries, overdue relocation, demand, relocation, maintenance. This
-       build has the first, second and fourth. Admission reserves an MSHR, a
-       writeback tracker and two data-op entries for the op, and a retry
-       slot for a demand op.
+       build has all but the last. Admission reserves an MSHR, a writeback
+       tracker and two data-op entries for the op, and a retry slot for a
+       demand op. A destination pass reserves a writeback tracker and two
+       data-op entries, a row capture nothing. Admission depends on
+       registered state only. A credit count for the S4 buffer replaces the
+       buffer's occupancy, so no path runs from the S4 compares to S0.
    * - I1 to I3
      - IDF of the tag under both key slots in parallel, two rounds per stage.
        An evict pass reads the reverse pointer here.
    * - S4
-     - Head of a 4-entry buffer behind I3, since the IDF cannot stall. Row
-       selection against the relocation pointer, using registered copies of
-       the pointer per bank group. RAW check.
+     - Head of a 5-entry buffer behind I3, since the IDF cannot stall. Row
+       selection against the relocation pointer. The old rows are compared
+       with ``P`` and ``P + 1`` at I3, from four registered copies of the
+       pointer (one per group of four banks), and S4 picks between the two
+       results with one registered bit that tells whether the pointer has
+       stepped since. The pointer steps at most once in that time (steps are
+       at least 29 cycles apart, and an op spends at most 26 cycles from I3
+       to leaving S4), which the slice-control checker asserts. RAW check.
    * - S5
      - Tag read address to every bank.
    * - S6
      - RAM read and its output register. Lock, retry-line and cap
        comparisons run here and are registered for S7.
    * - S7
-     - Tag data usable. SECDED correction, parallel tag compare, hit
-       vector, victim candidates and draw, poisoned-line check.
+     - Tag data usable. Parallel tag compare on the stored bits, hit
+       vector, victim candidates and draw, poisoned-line check. The 16
+       SECDED decoders run beside the decision and feed only the repair
+       write and a replay flag. An op that read any entry with a nonzero
+       syndrome drops its decision, writes the corrected or invalidated
+       entries and replays, so no path runs from the tag register through a
+       decoder into the decision.
    * - S8
      - Decide and commit: tag writes, reverse-pointer writes, MSHR and
        tracker allocation, commit-order queue write, retry push.
@@ -366,11 +379,11 @@ Hazards
   separate bypass from the allocation at S8. Two ops that meet on a line or
   a location share a row in some bank, so the RAW wait keeps them three
   cycles apart, and the older op's S8 has updated the tables before the
-  younger one reaches S6. Without relocation the S6 compare is therefore
-  exact. The relocation row-read pass writes no tag and takes no part in the
-  RAW wait, so an op can follow it closely, and the relocation engine adds a
-  compare against the same-cycle S8 allocation (CE-4 in Protocol model
-  findings of the interface specification).
+  younger one reaches S6. The relocation row-read pass writes no tag, but it
+  counts as a writer of its row in every bank, so the same argument holds for
+  the trackers it allocates and no same-cycle compare with S8 is needed
+  (CE-4 and CE-5 in Protocol model findings of the interface
+  specification).
 * Victim lines that a queued data op will hand to a writeback tracker are
   locked from the commit on by comparing the commit-order queue at S6. A
   request that meets such an entry retries without a holder and replays at
@@ -433,8 +446,7 @@ Data pipeline
 ~~~~~~~~~~~~~
 
 One data-op queue (32 entries) per slice takes the data ops of the
-commit-order queue, and will also take the destination writes of the
-relocation trackers. It issues in order.
+commit-order queue and issues them in order.
 
 .. list-table::
    :header-rows: 1
@@ -458,6 +470,13 @@ relocation trackers. It issues in order.
        masked downstream write. Acknowledge with the B response.
    * - ``DOP_RD_ERR``
      - Answer the requester with an error, without an array access.
+   * - ``DOP_SWAP_WR``
+     - Merge the slot's data under its mask into the swap entry of a line
+       in motion, set the entry's written mask and acknowledge.
+   * - ``DOP_SWAP_RD``
+     - Read the source location of a line in motion into its swap entry,
+       filling only the bytes that no merge has written, and record the
+       destination location.
 
 The queue and the fills feed a five-stage pipeline that issues one line op
 per cycle. A fill whose data is complete goes ahead of the queue head.
@@ -469,8 +488,10 @@ per cycle. A fill whose data is complete goes ahead of the queue head.
    * - Stage
      - Work
    * - 0
-     - Issue from the queue head or a fill. The array read starts for ops
-       that read the location, and the write-data buffer is read.
+     - Issue from the queue head or a fill. The array and the write-data
+       buffer are read for the head (or the fill candidate) ahead of the
+       issue decision, so no stage-3 result and no response backpressure
+       reaches a RAM enable. A read that is not issued is dropped.
    * - 1
      - Array read.
    * - 2
@@ -493,9 +514,22 @@ per cycle. A fill whose data is complete goes ahead of the queue head.
   they land in order. A correction write-back is known only from stage 4
   on. The younger reads issued before that correct the line by themselves,
   and the write-back still lands ahead of every younger write.
-* A write that depends on data gathered elsewhere, such as a relocation
-  destination write, is enqueued as its own op once its data is complete, so
-  the in-order queue never idles behind it.
+* The swap buffer holds 16 lines in flops, one per relocation tracker, each
+  with a written mask, poison flags per word and its destination. Once an
+  entry's source read is done and no merge or source read for it is in
+  flight, its line is coded and written straight to the array port ahead of
+  the head's read. It takes no queue entry, so the in-order queue never idles
+  behind it. It waits while an older op writes or reads its location in
+  stages 1 to 4 or in the write queue, which makes it the one write that
+  treats reads of its location as writes. The release pulse follows one cycle
+  after the write.
+* A head op whose location is a pending destination does not touch the
+  array. A full or partial write merges into the swap entry once its source
+  read is done, with the poison rules of an in-place merge. Every other op
+  waits until the destination write has landed.
+* Three rules keep the array port fair. A fill that is sure to issue leaves
+  its cycle to queued writes, the write queue takes the port after a dropped
+  read, and a destination write goes ahead of the head.
 * Each op carries the dirty state that its commit saw. A single-bit error is
   corrected on the fly, and the corrected line is written back and logged.
 * An uncorrectable error found by a read or a merge of a clean line squashes
@@ -538,8 +572,13 @@ candidate is drawn alike to within 1/256 and no divider is needed.
   The MSHR then issues an evict pass that reads the reverse pointer afresh,
   checks that the owner is valid and points back at the entry, invalidates
   it and hands it to a writeback tracker if dirty. An entry without a valid
-  owner is used as is. When neither skew has an invalid tag, a random tag of
-  the two rows is evicted and its data entry reused.
+  owner is used as is. An owner at the requesting MSHR's own tag location
+  also counts as no owner. That happens when an invalidation (an
+  uncorrectable tag error, for example) left the reverse pointer in place and
+  the new line was written into the same tag, and evicting it would drop the
+  new line and write the entry's stale data to its address. When neither
+  skew has an invalid tag, a random tag of the two rows is evicted and its
+  data entry reused.
 * Partition caps. Each slice enforces a quarter of a partition's cap. A fill
   from a partition at or over its cap replaces one of that partition's own
   candidates when one exists. The occupancy count is sampled at S6 and
@@ -548,47 +587,66 @@ candidate is drawn alike to within 1/256 and no divider is needed.
 Rekey and relocation
 ~~~~~~~~~~~~~~~~~~~~
 
-This engine is not in this build. The design below is what it will add.
+A transition starts when the key controller loads a new key into the
+next-key slot of every slice and raises ``kc_trans_active``. Each slice then
+moves its lines row by row from their old-key rows to their new-key rows,
+under a relocation pointer ``P`` that starts at 0. The transition ends when
+every slice reports that its pointer has passed the last row and its
+trackers are free. The epoch parity then flips and the key port opens again.
 
-* Each slice counts its own demand accesses and relocates one row per
-  ``RELOC_PERIOD`` accesses. A debt of two rows raises relocation above
-  demand at S0, so the rate in accesses holds under any load. A transition
-  ends when every slice has passed its last row and every relocation tracker
-  is free. The epoch parity then flips and the key port becomes ready again.
-* For row ``r``, the engine stops new old-key allocations by demand misses in
-  the row. A demand miss whose only candidates are in the stopped row waits
-  in the retry FIFO with the row as its holder, until the pointer passes
-  the row. The engine then waits until every relocation tracker is free and
-  no MSHR holds a location in the row. The wait uses registered
-  comparisons spread over several cycles and never meets the pointer fanout
-  in one cycle, which was the critical path of the relocating design in the
-  reference study (Section V, Diagnosing the Critical Paths). A row-read pass
-  then captures every valid old-epoch entry of the row into relocation
-  trackers (16 skewed, 24 decoupled, separate from the MSHRs) and sets
-  ``P = r + 1`` at its S4. In the decoupled build the pass is abandoned and
-  reissued if a captured entry's data entry is locked.
-* A relocation tracker locks its line from capture to release, the source
-  location until the destination pass, and the destination location from
-  the destination pass until the destination write lands.
-* Each captured line takes one destination pass: a lookup of its own address
-  under the new pointer, an invalid unlocked candidate if one exists
-  (new-key rows preferred), otherwise an eviction. Candidates in the bank of
-  the source are excluded, and the stopped row is allowed. The destination
-  tag is written and the source invalidated in the same commit. A pass that
-  fails is reissued later by its tracker and never enters the retry FIFO. In
-  the skewed build the data is read into the swap buffer and written at the
-  destination by a later data op, and the tracker is released when that
-  write lands. In the decoupled build only the tag moves and the reverse
-  pointer is rewritten.
-* Writes to a line in motion are acknowledged without waiting. A write that
-  commits before the destination pass is an ordinary data op in commit
-  order, acknowledged when it issues. The destination pass enqueues the
-  source read behind it, so that read sees every such write, and the
-  destination tag's dirty bit includes them. Later writes retry until the
-  release. In the decoupled build the data entry does not move, so writes go
-  to it in place. Reads of a line in motion replay.
-* The model findings that shape these rules (CE-2 to CE-4) are listed in
-  Protocol model findings of the interface specification.
+* Each slice counts its own demand accesses and owes one row per
+  ``RELOC_PERIOD`` accesses. Relocation passes normally take S0 slots that
+  demand leaves free. A debt of two rows raises them above demand, so the rate
+  in accesses holds under any load. Without traffic a slice finishes the rows
+  it owes and goes quiet.
+* Stop. For row ``r`` the engine first stops demand fills from choosing any
+  location of row index ``r``, in every bank and either epoch. A demand miss
+  whose only candidates lie in the stopped row waits in the retry FIFO with
+  the row as its holder, until the pointer has passed the row.
+* Wait. The capture starts when every relocation tracker is free and no MSHR
+  holds a location in the row. The check uses registered comparisons spread
+  over several cycles and never meets the pointer fanout in one cycle, which
+  was the critical path of the relocating design in the reference study
+  (Section V, Diagnosing the Critical Paths).
+* Capture. A row-read pass reads row ``r`` of every bank. It counts as a
+  writer of that row for the RAW wait, so an op that touches the row waits
+  at S4 until the pass has committed. At S8 it hands every valid old-epoch
+  entry of the row to the relocation tracker of its bank (16 trackers,
+  separate from the MSHRs) and sets ``P = r + 1``. The pointer therefore
+  moves only in a commit, and no lookup can pass the row between the read
+  of its tags and the trackers taking their locks.
+* Move. Each captured line takes one destination pass, a lookup of its own
+  address under the new pointer. The candidates are every bank but the
+  source bank, less locked locations. An invalid candidate in a new-key row
+  comes first, then any invalid candidate, then a random eviction, whose
+  dirty victim goes to a writeback tracker as on a miss. The stopped row may
+  be used, and a line placed in an old-key row is captured again with that
+  row. The commit writes the destination tag and invalidates the source, and
+  queues the source read into the line's swap-buffer entry. A pass that finds
+  no candidate is reissued later by its tracker and never enters the retry
+  FIFO.
+* Release. The data side writes the swap entry straight to the array port
+  as soon as it is complete, ahead of the queue head and without a queue
+  entry, so the in-order queue never idles behind it (design review BU-2).
+  The tracker is released when that write lands.
+* A tracker locks its line from capture to its destination pass, its source
+  location until then, and its destination location from then until release.
+  A read that meets the line lock waits in the retry FIFO with the tracker as
+  its holder. A write that meets it merges into the swap entry under its byte
+  mask and is acknowledged there, and the source read later fills only the
+  bytes not written. The destination tag is dirty when the source was dirty
+  or a merge took place. After the destination pass the line is found at
+  its destination. A write that reaches the head of the data-op queue while
+  the destination write is pending merges into the swap entry once the
+  source read is done, and a read waits until the destination write lands.
+* Errors in motion. The source read corrects single-bit errors and logs
+  them. A clean line with an uncorrectable error is refetched into the
+  unwritten bytes of its entry. In a dirty line the poison flags of the
+  failing words travel in the entry and are recreated at the destination,
+  unless a merge has overwritten the whole word.
+* Relocation passes count as neither hits nor misses. A move leaves the
+  occupancy counters unchanged, and an eviction by a destination pass
+  decrements them.
 
 The swap buffer follows the reference study (Section IV-B, CEASER-S-specific
 Implementation).
@@ -605,6 +663,13 @@ An array walk pauses relocation at a row boundary, so no line escapes by
 moving. Cleans go through writeback trackers. The operation completes when
 every slice is done and every writeback has its B, and it raises the
 interrupt.
+
+* Maintenance must progress under any demand load. Four ports can offer two
+  lines per cycle to one slice, whose S0 admits one op per cycle, so a
+  lowest-priority walk would never run, and with relocation paused the
+  transition could not end either. The engine is therefore given one S0 slot
+  in every 16 when it has work, with the MSHR, tracker and data-op
+  reservations that the op needs, ahead of demand.
 
 Key controller and registers
 ----------------------------

@@ -12,8 +12,8 @@ Later changes to the architecture get the same review.
 The last column names the tests and runs that cover each finding. Top-level
 tests are given by their ``+TEST`` name and unit tests by their name in the
 test list. Each is marked as existing or planned. Findings on units that
-this build does not contain (relocation, the decoupled build and
-maintenance) are marked as such, and their tests come with those units.
+this build does not contain (the decoupled build and maintenance) are
+marked as such, and their tests come with those units.
 Every test named here as existing is in ``make test`` and passes there, and
 the protocol models pass in ``make model``.
 
@@ -70,7 +70,10 @@ Ordinary operation
        hits to port 0. With a round-robin ROB write port, pass-through beats
        that the always-high RREADY cannot stall are dropped.
      - serious
-     - Pass-through beats take the ROB write port with strict priority.
+     - Pass-through beats first took the ROB write port with strict
+       priority. That let a steady pass-through stream starve slice
+       responses (case SR-3 below), so pass-through beats now have their own
+       256-beat buffer and write port.
      - Top-level ``op4``: 16-beat and 8-beat pass-through reads among read
        hits on one port. Unit ``port_pass_mix``. Both exist.
    * - OP-5
@@ -152,8 +155,9 @@ Limits, errors and mode changes
        through the swap buffer and writeback staging. A clean line in motion
        is refetched.
      - Top-level ``ecc`` and unit ``sdat_dirty_double_s1``: double-bit
-       error in a dirty victim, then reads (SLVERR). Both exist. The line in
-       motion needs relocation, which this build does not contain.
+       error in a dirty victim, then reads (SLVERR). Top-level ``rekey_ecc``
+       and unit ``sdat_swap_errors_s1``: single and double errors in clean
+       and dirty lines in motion. All exist.
    * - LE-3
      - A clean line holds a latent double-bit error. Read R0 commits, then
        full-line write W1 commits. R0's data op finds the error and is sent
@@ -177,8 +181,7 @@ Limits, errors and mode changes
        locked. The evict pass reads the reverse pointer afresh and checks
        the owner.
      - Directed, decoupled build: a forced draw of an entry whose owner is in
-       the row being relocated. Not in this build (decoupled build and
-       relocation).
+       the row being relocated. Not in this build (decoupled build).
    * - LE-5
      - Decoupled build. After a whole-cache invalidate overlapping traffic, a
        sequential free pointer hands out an entry that a new line already
@@ -202,7 +205,7 @@ Limits, errors and mode changes
      - minor
      - The decoupled build writes in place and has 24 relocation trackers.
      - Relocation test in the decoupled build at full occupancy. Not in
-       this build (decoupled build and relocation).
+       this build (decoupled build).
    * - LE-8
      - The reset key (zero) indexes the cache until the first transition
        ends.
@@ -240,8 +243,10 @@ Budgets
      - serious
      - The destination write is enqueued as its own op once its data is
        complete, for a load of 0.75.
-     - Relocation-cost target test, skewed build. Not in this build
-       (relocation).
+     - Top-level ``perf_reloc`` (relocation cost in points, target 3) and
+       unit ``sdat_reloc_perf_s1``. Both exist. The destination write
+       finally goes straight to the array port from the swap buffer and
+       takes no queue entry at all.
    * - BU-3
      - A rekey during streaming dirty misses overloads the tag pipeline, the
        data pipeline, W and the MSHRs, because relocation draws on the 64
@@ -252,8 +257,8 @@ Budgets
        relocation cost only against read hits, and the rekey-on figure is
        reported. Overdue relocation takes priority, so its rate in accesses
        holds.
-     - Top-level ``perf_stream`` with rekeying off exists. The run with
-       rekeying on needs relocation, which this build does not contain.
+     - Top-level ``perf_stream`` (rekeying off, target 85%) and
+       ``perf_stream_rekey`` (rekeying on, reported). Both exist.
    * - BU-4
      - With 32 reads per port, single-line reads allow 128 lines in flight,
        which gives 49% R busy.
@@ -319,24 +324,144 @@ specification. ``make model`` runs both models.
      - A destination pass writes the destination and invalidates the source
        in one bank in one commit.
      - Destination candidates exclude the source bank.
-     - Pipeline model (``bslc_pipe``, ``DEST_OTHER_BANK``). Not in this
-       build (relocation).
+     - Pipeline model (``bslc_pipe``, ``DEST_OTHER_BANK``). Top-level
+       ``rekey_ce2``. Both exist.
    * - CE-3
      - A destination pass whose only candidate is in the stopped row never
        succeeds.
      - The allocation stop applies to demand misses only.
-     - Pipeline model (``bslc_pipe``). Not in this build (relocation).
+     - Pipeline model (``bslc_pipe``, ``DEST_STOPPED_ROW``). Top-level
+       ``rekey_ce3``. Both exist.
    * - CE-4
-     - A read two cycles behind a row-read pass misses its tracker lock and
-       installs a second copy.
-     - S6 also compares against the same-cycle S8 allocation.
-     - Pipeline model (``bslc_pipe``, ``S6_BYPASS``). Not in this build
-       (relocation). Without relocation, the slice-control checker asserts
-       that ops at S6 to S8 never share a row, which keeps the S6 compare
-       exact. It runs in every ``sctl_`` unit test and ``slice_smoke``, and
-       exists.
+     - A read one or two cycles behind a row-read pass misses its tracker
+       lock and installs a second copy.
+     - The first fix, a compare against the same-cycle S8 allocation, does
+       not cover the read one cycle behind. The row-read pass is a RAW
+       writer of its row instead (CE-5).
+     - Pipeline model (``bslc_pipe``, ``S8_BYPASS``). Top-level
+       ``rekey_ce4``. Both exist.
+   * - CE-5
+     - A write two cycles behind a row capture hits at the source after the
+       tracker took the clean bit, so the line moves as clean.
+     - The row-read pass counts as a writer of its row in every bank until
+       it has committed.
+     - Pipeline model (``bslc_pipe``, ``CAPTURE_RAW``). Top-level
+       ``rekey_rv_capture`` and ``rekey_pw_swap``. Both exist.
+   * - CE-6
+     - A write miss held at S4 behind a capture leaves S4 with rows chosen
+       under the old pointer and installs under the retiring key in the
+       captured row.
+     - The pointer moves at the capture's commit, and S4 selects under the
+       pointer in force when the op leaves, including a same-cycle step.
+     - Pipeline model (``bslc_pipe``, ``S4_NEW_POINTER``). Unit
+       ``sctl_reloc`` asserts every S4 row against the live pointer. Both
+       exist.
+   * - CE-7
+     - A read that hits at a destination before the destination write has
+       landed returns stale bytes.
+     - A read at a pending destination waits, and a write there merges into
+       the swap entry.
+     - Message model (``bslc_msg``, ``DEST_ORDERING``). Unit
+       ``sdat_swap_s1`` and top-level ``rekey_pw_after``. Both exist.
+   * - CE-8
+     - The source read overwrites bytes that a write merged into the swap
+       entry.
+     - The source read fills only bytes that no write has merged.
+     - Message model (``bslc_msg``, ``SOURCE_UNWRITTEN``). Unit
+       ``sdat_swap_s1`` and top-level ``rekey_pw_swap``. Both exist.
    * - OP-1
      - An edge-triggered wake-up misses a release between S6 and S8.
      - Level-tested readiness.
      - Pipeline model (``bslc_pipe``, ``LEVEL_READY``) confirms. Top-level
        ``op1`` and unit ``sctl_directed`` exist.
+
+Second review
+-------------
+
+A second set of cases was worked through the plan and the requirements
+after the skewed build ran end to end. Each was checked against the design
+as built, and the ones that held are kept here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - SR-1
+     - A row capture sets ``P = r + 1`` at its S4. A read of dirty line X in
+       row r one cycle later uses X's new-key row, misses and installs a
+       second copy from memory. In the decoupled build an abandoned capture
+       leaves the whole row hidden behind the pointer.
+     - serious
+     - ``P`` advances only at the capture's S8 commit, and only when every
+       valid old-epoch entry was captured. The capture is a RAW writer of
+       its row, so younger ops that read it wait at S4. The skewed build
+       never abandons a capture. The decoupled rule comes with that build.
+     - Top-level ``rekey_rv_capture`` (a read of a dirty line in the row
+       one cycle behind the capture) and ``rekey_ce4``. Pipeline model
+       cases CE-5 and CE-6. All exist. The decoupled case is planned with
+       that build.
+   * - SR-2
+     - A full-line write miss replaces dirty victim V at L. V's read finds
+       a single-bit error after the new line was written, and the corrected
+       V is written back over it. A refetch after an uncorrectable error
+       could do the same.
+     - none
+     - The case does not occur. The correction write-back lands at stage 4
+       before the younger write, since writes land in stage order, and the
+       refetch squash removes younger ops at stages 1 and 2 before they have
+       any effect. The relocation destination write, the only write that
+       lands outside stage order, treats an array read of its location in
+       flight as a write and waits for it.
+     - Unit ``sdat_wb_order_s1`` and top-level ``corr_wb`` and
+       ``refetch_full``. All exist.
+   * - SR-3
+     - A port with one cacheable read and a steady stream of 31
+       pass-through reads of 8 beats gives every ROB write cycle to the
+       pass-through beats. The slice response waits until the ROB runs out
+       of reclaimable lines (about 500 cycles in the unit test, not for
+       ever, because ROB lines return in ring order), and the slice's data
+       queue stalls behind it.
+     - serious
+     - Pass-through beats have their own 256-beat buffer and write port
+       per port, and the R output takes turns between the two buffers, so
+       a ready cacheable read waits behind at most two pass-through reads.
+     - Unit ``port_pass_stream`` (failed on the old design with 495
+       cycles per read) and top-level ``pt_block``. Both exist.
+   * - SR-4
+     - Decoupled build. An uncorrectable tag error invalidates a tag whose
+       reverse pointer still names it. A later miss reuses that tag and
+       draws the same data entry, and its evict pass finds a valid owner
+       pointing back, which is the new line itself. It evicts it and writes
+       stale data to memory.
+     - serious
+     - An owner at the requesting MSHR's own tag location counts as no
+       owner, and the reverse pointer is rewritten.
+     - Directed test in the decoupled build, planned with that build.
+   * - SR-5
+     - Four ports keep reading resident lines of one slice, which admits
+       one op per cycle. A lowest-priority maintenance walk never runs, the
+       walk keeps relocation paused, and the transition and every further
+       rekey wait for as long as the traffic lasts.
+     - serious
+     - Maintenance gets one S0 slot in every 16 when it has work, with the
+       reservations its op needs, ahead of demand.
+     - Directed test with the maintenance engine, planned: a whole-cache
+       clean-invalidate during a rekey while four ports read one slice's
+       resident lines, completing within a stated bound.
+   * - SR-6
+     - A ninth dirty victim with an uncorrectable error overflows the
+       poisoned-line table, or an uncorrectable tag error drops a dirty
+       line whose address is unknown. The next read misses and returns old
+       memory data with OKAY.
+     - serious
+     - A per-slice lost-data flag. While it is set, read and partial-write
+       misses of the slice return SLVERR, until software clears the flag in
+       ``LOSS``.
+     - Top-level ``loss_ovf``, ``loss_tag`` and ``regs_loss``, and the tag
+       case of ``ecc``. All exist.
+

@@ -904,6 +904,18 @@ only when the whole burst is in the port's write buffer, and the W beats then
 follow back to back as the downstream side accepts them. Its B is sent
 upstream when the downstream B returns.
 
+A pass-through read reserves room for all of its beats in the port's
+pass-through read buffer (256 beats) before its AR goes downstream, because
+downstream RREADY is always high. Cacheable reads reserve their lines in the
+reorder buffer (128 lines) in the same way before their first line request
+leaves. Reservations of both kinds are granted one read at a time in
+acceptance order, so a read that does not fit holds up the reads behind it
+and a long read is never starved. Pass-through reads of one port complete in
+acceptance order. When both a cacheable read and a pass-through read are
+ready to send R beats, the port alternates between the two kinds at the
+switch points of the Ordering section, so a ready cacheable read waits behind
+at most two pass-through reads.
+
 Responses and byte lanes
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1088,8 +1100,8 @@ model must accept both.
        write, and a new weight from the next reload of the crossbar
        deficits. No order against requests in flight is promised.
 
-Relocation and maintenance are not present in this build. Their rows state
-the behaviour that those engines must keep.
+Maintenance is not present in this build. Its rows state the behaviour
+that the engine must keep.
 
 Cacheable and pass-through access to one line
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1119,10 +1131,11 @@ The line protocol of one slice was model-checked before its RTL was
 written, with one model of the messages and one of the tag pipeline cycle by
 cycle. Stage names are those of the tag pipeline in the Balcony-SLC
 microarchitecture, and the sizes of the models and what they leave out are
-given in Protocol models. The models found four faults and confirmed one fix
-of the design review. Each case below is removed by the rule beside it.
-Relocation is not in this build, so its rules are the ones that the
-relocation engine will follow.
+given in Protocol models. Each case below is removed by the rule beside it.
+The first models found CE-1 to CE-4 and confirmed the fix of OP-1. When the
+relocation rules were settled, both models were brought to them, and the
+cases CE-5 to CE-8 are what each model finds when one of those rules is
+switched off. CE-4's first rule was replaced by the RAW barrier of CE-5.
 
 .. list-table::
    :header-rows: 1
@@ -1131,7 +1144,7 @@ relocation engine will follow.
    * - Case
      - Failing case
      - Rule
-     - This build
+     - Model
    * - CE-1
      - Partial write miss X gets an SLVERR fill. Its merged bytes leave as a
        masked write (ID 0x41) on the tracker kept back for write-outs, and
@@ -1143,39 +1156,70 @@ relocation engine will follow.
        Trackers are freed by their own B, so the wait ends. At most one ID
        0x41 write is outstanding per master, and the bytes of X and Y both
        reach memory.
-     - Applies.
+     - Message
    * - CE-2
      - During a transition a destination pass takes a free row in the bank of
        its source, so one commit writes the destination and invalidates the
        source in one bank, which has a single write port.
      - Destination candidates exclude the bank of the source.
-     - Relocation engine.
+     - Pipeline
    * - CE-3
      - A line captured from row 0 has as its only other candidate its
        old-key row 1, which is stopped for the next capture. The capture of
        row 1 waits for the line's relocation tracker, so the destination
        pass never succeeds.
-     - The allocation stop applies to demand misses only. A destination pass
+     - The allocation stop applies to demand fills only. A destination pass
        can use the stopped row, and the line is then captured again with
        that row.
-     - Relocation engine.
+     - Pipeline
    * - CE-4
-     - A read two cycles behind a row-read pass compares its locks at S6
-       before the pass allocates its relocation tracker at S8. The read
-       misses under the new key and installs a second copy of the line.
-     - S6 also compares against the allocation that S8 makes in the same
-       cycle.
-     - Relocation engine. Without relocation the RAW wait keeps two ops that
-       share a row in any bank three cycles apart, so the S6 compare
-       already sees every allocation.
+     - A read one or two cycles behind a row-read pass compares its locks
+       at S6 before the pass allocates its relocation tracker at S8. The
+       read misses under the new key and installs a second copy of the
+       line. A compare against the same-cycle S8 allocation does not remove
+       the case for a read one cycle behind, and not at all for a miss on a
+       line that was not resident, which then installs under the retiring
+       key in the captured row.
+     - The row-read pass is a RAW writer of its row in every bank (CE-5).
+       No same-cycle compare is needed.
+     - Pipeline
+   * - CE-5
+     - A write two cycles behind the capture of its row is not held at S4.
+       It compares at S6 in the cycle the pass allocates the tracker with
+       the clean bit, hits at the source and sets its dirty bit there. The
+       line moves as clean and the write is lost.
+     - The row-read pass counts as a writer of row ``P`` in every bank for
+       the RAW wait, so an op that touches the row waits at S4 until the
+       pass has committed.
+     - Pipeline
+   * - CE-6
+     - A write miss held at S4 behind the capture of row 0 leaves S4 in the
+       cycle of the capture's commit with rows chosen under ``P = 0``. The
+       stop has already fallen, so it installs under the retiring key in
+       the captured row.
+     - ``P`` advances at the capture's S8 commit, and S4 selects its rows
+       under the pointer in force when the op leaves S4, including the
+       advance written in that cycle. An op that waits at S4 selects again.
+     - Pipeline
+   * - CE-7
+     - After the destination pass a read hits at the destination and queues
+       behind the source read. It issues before the destination write lands
+       and returns stale bytes.
+     - A read at a pending destination waits until the destination write
+       lands. A write there merges into the swap entry.
+     - Message
+   * - CE-8
+     - A half-line write that merged into the swap entry is overwritten by
+       the later source read.
+     - The source read fills only the bytes that no write has merged.
+     - Message
    * - OP-1
      - With an edge-triggered wake-up, an MSHR released between the S6
        compare and the S8 push of a request for its line leaves the retry
        entry waiting for ever.
      - Retry readiness is a level test of the holder's current locks, made
-       at the push and in every cycle after it. The model confirms that this
-       removes the hang.
-     - Applies.
+       at the push and in every cycle after it (design review OP-1).
+     - Pipeline
 
 Where the plan was silent, the models had to settle the following rules.
 The design follows them except where noted. Lock rules are internal,
@@ -1189,12 +1233,13 @@ and they are given because the outcomes above depend on them.
 * A writeback tracker locks the line address only, not a location.
 * The tag compare includes the epoch bit, so an entry hits only under the
   key slot that placed it.
-* The RAW wait counts every op except the relocation row-read pass as a
-  possible writer of its rows. A read miss counts as a writer, because it
-  writes its tag at S8.
+* The RAW wait counts every op as a possible writer of its rows. A read miss
+  counts as a writer, because it writes its tag at S8, and the row-read pass
+  counts as a writer of its row in every bank.
 * The same-line retry check comes before the lock checks. A request that
   matches a retry entry waits with the older entry of its line as its
-  holder.
+  holder. This also puts a write behind a waiting read of a line in motion,
+  so that write waits instead of merging.
 * A fill, and the failed-fill path, run only after every data op enqueued up
   to its fetch has issued.
 * A full-line write miss takes no MSHR in the design, since data ops for one
@@ -1203,20 +1248,27 @@ and they are given because the outcomes above depend on them.
 * Requests from one port to one line commit at the slice in the order the
   port issued them.
 
-These concern relocation and are the rules that the relocation engine will
-follow.
+These concern relocation.
 
-* A relocation tracker locks its line from capture to release, the source
-  location until the destination pass, and the destination location from the
-  destination pass until the destination write lands.
-* A write to a line in motion that commits before its destination pass is a
-  data op in commit order, acknowledged when it issues. The destination pass
-  enqueues the source read, so that read sees every such write.
-* A failed destination pass is reissued later by its tracker. It never enters
-  the retry FIFO.
-* A demand miss whose only candidates are in the stopped row waits in the
-  retry FIFO with the row as its holder, and is ready once the pointer has
-  passed the row.
+* A relocation tracker locks its line from capture to its destination-pass
+  commit, the source location for the same time, and the destination
+  location from the destination-pass commit until the destination write
+  lands.
+* A read that meets the line lock waits in the retry FIFO with the tracker
+  as its holder. A write that meets it merges into the tracker's swap entry
+  and is acknowledged there, including while the destination pass is in
+  flight, because that pass is behind it.
+* After the destination pass a request for the line is an ordinary hit at
+  the destination, and the data side orders it against the pending
+  destination write (CE-7).
+* A destination pass reserves two data-op entries and a writeback tracker at
+  S0, as a miss does. A pass that finds no candidate is reissued later by
+  its tracker and never enters the retry FIFO.
+* A demand miss whose candidates are all excluded waits on the holder of a
+  locked candidate if there is one, and otherwise on the stopped row, and
+  is ready once the pointer has passed the row.
+* The stop covers row index ``P`` under both keys, so the wait for MSHRs in
+  the row always ends.
 * A row capture starts only when every relocation tracker is free and no
   MSHR holds a location in the row.
 * A transition ends when the pointer has passed the last row and every
@@ -1713,9 +1765,9 @@ for those registers.
        set.
    * - Tag, uncorrectable
      - The entry is invalidated. A clean line loses nothing. If the line
-       was dirty, its data is lost and the address is not known. A later
-       request for the line fetches memory's value. ``ECC_UNCORR`` status
-       is set.
+       was dirty, its data is lost and the address is not known. Because
+       the stored dirty bit cannot be trusted, the slice sets its lost-data
+       flag (see `Lost-data flag`_). ``ECC_UNCORR`` status is set.
    * - Data, correctable
      - The corrected data is used and the corrected line is written back to
        the array. ``ECC_CORR`` status is set.
@@ -1740,9 +1792,16 @@ for those registers.
        table. ``ECC_UNCORR`` status is set.
    * - Data, dirty line in motion
      - Poisoned words stay poisoned at the destination. Writes merged during
-       the move clear the words they cover completely.
+       the move clear the words they cover completely. A write merged before
+       the source read has been answered OKAY, so bytes that it wrote into a
+       word that then turns out uncorrectable are lost with that word, and
+       later reads of the word return SLVERR. A write merged after the
+       source read follows the rules of a partial write above.
    * - Data, uncorrectable, clean line in motion
-     - The line is refetched as for any clean line.
+     - The line is refetched as for any clean line, and the move then goes
+       on with memory's data. A clean line that took a merged write before
+       its source read is treated as dirty, so its failing words are
+       poisoned instead.
    * - Reverse pointer, correctable
      - The corrected pointer is used and written back.
    * - Reverse pointer, uncorrectable
@@ -1780,9 +1839,22 @@ Every lookup checks it.
 * Reset empties the table.
 
 A line already listed is not added again. When a line must be added to a
-full table, it is not recorded and
-``IRQ_STATUS.POISON_OVF`` is set. Reads of that line then return memory's
-value with OKAY. Pass-through reads never check the table.
+full table, it is not recorded, ``IRQ_STATUS.POISON_OVF`` is set and the
+slice sets its lost-data flag. Pass-through reads never check the table.
+
+Lost-data flag
+~~~~~~~~~~~~~~
+
+A slice sets its lost-data flag when it loses dirty data whose line address
+it cannot record: a poisoned-line table overflow, or an uncorrectable tag
+error. The flag of slice ``s`` reads as bit ``s`` of ``LOSS``, and its rising
+edge sets ``IRQ_STATUS.ECC_UNCORR``. While the flag is set, every read miss
+and every partial-write miss in that slice returns SLVERR without a memory
+access and is not installed, because the lost line may be among them and its
+old copy in memory must not be returned with OKAY. Hits, full-line writes
+and pass-through traffic are served as usual. Software recovers the lost
+data from elsewhere (or discards it) and writes 1 to the bit, which clears
+the flag. A loss in the cycle of the clear leaves the flag set.
 
 Logging and the interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1911,22 +1983,24 @@ allowance ``Pp = 16`` cycles and the port queues given above.
      - 580,116
    * - ``T_E``
      - Egress. The reorder buffer holds at most 128 lines of at most 64
-       narrow beats, and the request has at most 256 beats.
-     - ``128 * 64 + 256``
-     - 8,448
+       narrow beats, the R output takes turns with at most 33 pass-through
+       reads of at most 256 beats, and the request has at most 256 beats.
+     - ``128 * 64 + 33 * 256 + 256``
+     - 16,896
    * - ``G``
-     - Generations of reorder buffer or write buffer space. At most 31
-       older reads (15 older writes) of at most 64 lines wait ahead in
-       acceptance order, two per buffer.
-     - ``17``
-     - 17
+     - Generations of reorder buffer, pass-through buffer or write buffer
+       space. At most 31 older reads (15 older writes) wait ahead in
+       acceptance order, and a 256-beat pass-through read fills its buffer
+       alone.
+     - ``32``
+     - 32
    * - ``T_req``
      - Bound for one request.
      - ``G (T_X + T_S + T_E)``
-     - 42,312,048
+     - 79,916,544
 
-An accepted read or write therefore completes within 42,312,048 counted
-cycles at full size, about 132 ms at 320 MHz. Smaller parameters give a
+An accepted read or write therefore completes within 79,916,544 counted
+cycles at full size, about 250 ms at 320 MHz. Smaller parameters give a
 smaller figure from the same formulas.
 
 Watchdog
@@ -1987,7 +2061,7 @@ reported beside the make target that produced them.
        and a new key offered as soon as the previous transition ends, and
        compared with the same test with rekeying off. The half-cache
        working set lets relocation find invalid destinations, so moves do
-       not evict the measured lines. Not measurable in this build.
+       not evict the measured lines.
    * - Unloaded read-hit latency
      - At most 24 cycles from the AR handshake to the first R beat
      - One single-line cacheable read of a resident line into an idle block,
@@ -2017,6 +2091,29 @@ error injection flips stored bits. The hierarchy names are fixed.
      - ``bslc_top.g_slice[s].u_slice.u_sdat.u_data_ram0.mem[d]``
    * - Data beat 1 (bytes 32 to 63 of the line) of slice ``s``
      - ``bslc_top.g_slice[s].u_slice.u_sdat.u_data_ram1.mem[d]``
+
+The testbench also reads these signals, to know the epoch and the pointer of
+every slice during a transition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Signal
+     - Meaning
+   * - ``bslc_top.kc_epoch``
+     - The current key slot, as ``STATUS.EPOCH``
+   * - ``bslc_top.kc_trans_active``
+     - A transition runs, as ``STATUS.TRANSITION``
+   * - ``bslc_top.g_slice[s].u_slice.sl_reloc_ptr``
+     - The pointer ``P`` of slice ``s`` (0 to ``ROWS``), 0 outside a
+       transition
+   * - ``bslc_top.g_slice[s].u_slice.sl_reloc_busy``
+     - Slice ``s`` owes a row, or a row capture or a move is in progress
+
+A slice with no demand traffic finishes the rows it owes and then leaves
+``sl_reloc_busy`` low, so the residency walk can run mid-transition once no
+request is in flight and every ``sl_reloc_busy`` is low.
 
 Each ``mem`` is a Verilog array of words, indexed by row or by data entry
 ``d``. The RAM models have a read latency of two cycles, and a read and a
