@@ -9,13 +9,15 @@ module tb_sdat;
   localparam int DOP_DEPTH = 32;
 
   // DATA-OP KINDS
-  localparam bit [2:0] RD_HIT = 3'd0;
-  localparam bit [2:0] WR_FULL = 3'd1;
-  localparam bit [2:0] WR_MERGE = 3'd2;
-  localparam bit [2:0] VICTIM_RD = 3'd3;
-  localparam bit [2:0] MSHR_LOAD = 3'd4;
-  localparam bit [2:0] WR_AROUND = 3'd5;
-  localparam bit [2:0] RD_ERR = 3'd6;
+  localparam bit [3:0] RD_HIT = 4'd0;
+  localparam bit [3:0] WR_FULL = 4'd1;
+  localparam bit [3:0] WR_MERGE = 4'd2;
+  localparam bit [3:0] VICTIM_RD = 4'd3;
+  localparam bit [3:0] MSHR_LOAD = 4'd4;
+  localparam bit [3:0] WR_AROUND = 4'd5;
+  localparam bit [3:0] RD_ERR = 4'd6;
+  localparam bit [3:0] SWAP_WR = 4'd7;
+  localparam bit [3:0] SWAP_RD = 4'd8;
 
   localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] SLVERR = 2'b10;
@@ -33,8 +35,10 @@ module tb_sdat;
   logic [4:0] sdat_in_wslot;
   logic sl_wd_credit;
   logic sctl_dop_valid;
-  logic [2:0] sctl_dop_kind;
+  logic [3:0] sctl_dop_kind;
   logic [13:0] sctl_dop_loc;
+  logic [13:0] sctl_dop_loc2;
+  logic [3:0] sctl_dop_trk;
   logic [4:0] sctl_dop_wslot;
   logic [1:0] sctl_dop_port;
   logic [6:0] sctl_dop_token;
@@ -45,6 +49,8 @@ module tb_sdat;
   logic [1:0] sctl_dop_resp;
   logic sctl_dop_write;
   logic sdat_dop_credit;
+  logic sdat_reloc_done;
+  logic [3:0] sdat_reloc_done_idx;
   logic sctl_fetch_valid;
   logic [5:0] sctl_fetch_mshr;
   logic [31:0] sctl_fetch_tag;
@@ -107,6 +113,8 @@ module tb_sdat;
       .sctl_dop_valid        (sctl_dop_valid),
       .sctl_dop_kind         (sctl_dop_kind),
       .sctl_dop_loc          (sctl_dop_loc),
+      .sctl_dop_loc2         (sctl_dop_loc2),
+      .sctl_dop_trk          (sctl_dop_trk),
       .sctl_dop_wslot        (sctl_dop_wslot),
       .sctl_dop_port         (sctl_dop_port),
       .sctl_dop_token        (sctl_dop_token),
@@ -117,6 +125,8 @@ module tb_sdat;
       .sctl_dop_resp         (sctl_dop_resp),
       .sctl_dop_write        (sctl_dop_write),
       .sdat_dop_credit       (sdat_dop_credit),
+      .sdat_reloc_done       (sdat_reloc_done),
+      .sdat_reloc_done_idx   (sdat_reloc_done_idx),
       .sctl_fetch_valid      (sctl_fetch_valid),
       .sctl_fetch_mshr       (sctl_fetch_mshr),
       .sctl_fetch_tag        (sctl_fetch_tag),
@@ -464,7 +474,7 @@ module tb_sdat;
   endfunction
 
   // DRIVERS
-  task automatic drive_dop(bit [2:0] kind, int loc, int wslot, int id, int mshr, bit [31:0] tag,
+  task automatic drive_dop(bit [3:0] kind, int loc, int wslot, int id, int mshr, bit [31:0] tag,
                            bit dirty, bit [1:0] resp);
     sctl_dop_valid = 1;
     sctl_dop_kind  = kind;
@@ -478,6 +488,8 @@ module tb_sdat;
     sctl_dop_part  = 4'd3;
     sctl_dop_resp  = resp;
     sctl_dop_write = 0;
+    sctl_dop_loc2  = 0;
+    sctl_dop_trk   = 0;
     dop_credits--;
     if (kind == VICTIM_RD || kind == WR_AROUND) wbt_credits--;
   endtask
@@ -1173,6 +1185,8 @@ module tb_sdat;
     sctl_dop_valid = 0;
     sctl_dop_kind = 0;
     sctl_dop_loc = 0;
+    sctl_dop_loc2 = 0;
+    sctl_dop_trk = 0;
     sctl_dop_wslot = 0;
     sctl_dop_port = 0;
     sctl_dop_token = 0;

@@ -18,8 +18,10 @@ module bslc_sdat #(
 
     // COMMIT CHANNEL
     input         sctl_dop_valid,
-    input  [ 2:0] sctl_dop_kind,
+    input  [ 3:0] sctl_dop_kind,
     input  [13:0] sctl_dop_loc,
+    input  [13:0] sctl_dop_loc2,
+    input  [ 3:0] sctl_dop_trk,
     input  [ 4:0] sctl_dop_wslot,
     input  [ 1:0] sctl_dop_port,
     input  [ 6:0] sctl_dop_token,
@@ -30,6 +32,10 @@ module bslc_sdat #(
     input  [ 1:0] sctl_dop_resp,
     input         sctl_dop_write,
     output        sdat_dop_credit,
+
+    // RELOCATION RELEASE
+    output        sdat_reloc_done,
+    output [ 3:0] sdat_reloc_done_idx,
 
     // FETCH CHANNEL
     input         sctl_fetch_valid,
@@ -428,7 +434,7 @@ module bslc_sdat #(
   wire port_full = wq_valid_q[1] && s4_we_q;
 
   // DATA-OP HEAD DECODE
-  wire [2:0] hd_kind = dq_head[BSLC_DQ_KIND_LSB+:3];
+  wire [3:0] hd_kind = dq_head[BSLC_DQ_KIND_LSB+:4];
   wire [13:0] hd_loc = dq_head[BSLC_DQ_LOC_LSB+:14];
   wire hd_rd = hd_kind == BSLC_DOP_RD_HIT;
   wire hd_full = hd_kind == BSLC_DOP_WR_FULL;
@@ -470,7 +476,7 @@ module bslc_sdat #(
   assign dq_issue   = !hold && !fill_ok && dop_ok;
 
   wire [BSLC_DQ_W-1:0] fill_entry;
-  assign fill_entry[BSLC_DQ_KIND_LSB+:3]  = 3'd0;
+  assign fill_entry[BSLC_DQ_KIND_LSB+:4]  = 4'd0;
   assign fill_entry[BSLC_DQ_LOC_LSB+:14]  = cand_loc;
   assign fill_entry[BSLC_DQ_WSLOT_LSB+:5] = 5'd0;
   assign fill_entry[BSLC_DQ_PORT_LSB+:2]  = 2'd0;
@@ -483,7 +489,7 @@ module bslc_sdat #(
   assign fill_entry[BSLC_DQ_WRITE_BIT]    = 1'b0;
 
   wire [BSLC_DQ_W-1:0] refill_entry;
-  assign refill_entry[BSLC_DQ_KIND_LSB+:3]  = 3'd0;
+  assign refill_entry[BSLC_DQ_KIND_LSB+:4]  = 4'd0;
   assign refill_entry[BSLC_DQ_LOC_LSB+:14]  = rf_loc_q;
   assign refill_entry[BSLC_DQ_WSLOT_LSB+:5] = 5'd0;
   assign refill_entry[BSLC_DQ_PORT_LSB+:2]  = 2'd0;
@@ -627,7 +633,7 @@ module bslc_sdat #(
   wire s2_ramrd = s2_op_q[PW_RAMRD];
   wire [7:0] s2_single = s2_ramrd ? s2_single_raw : 8'd0;
   wire [7:0] s2_double = s2_ramrd ? s2_double_raw : 8'd0;
-  wire [2:0] s2_kind = s2_op_q[BSLC_DQ_KIND_LSB+:3];
+  wire [3:0] s2_kind = s2_op_q[BSLC_DQ_KIND_LSB+:4];
   wire s2_fill = s2_op_q[PW_FILL];
   wire         s2_refetch = s2_valid_q && s2_ramrd && !s2_op_q[BSLC_DQ_DIRTY_BIT] &&
                             (s2_kind == BSLC_DOP_RD_HIT || s2_kind == BSLC_DOP_WR_MERGE) &&
@@ -699,7 +705,7 @@ module bslc_sdat #(
   end
 
   // STAGE 3 DECODE
-  wire [  2:0] s3_kind = s3_op_q[BSLC_DQ_KIND_LSB+:3];
+  wire [  3:0] s3_kind = s3_op_q[BSLC_DQ_KIND_LSB+:4];
   wire         s3_dop = s3_op_q[PW_DOP];
   wire         s3_fill = s3_op_q[PW_FILL];
   wire         s3_refill = s3_op_q[PW_REFILL];
@@ -945,8 +951,22 @@ module bslc_sdat #(
   assign sl_m_arprot  = 3'd0;
   assign sl_m_arqos   = 4'd0;
 
+  // RELOCATION RELEASE
+  assign sdat_reloc_done     = 1'b0;
+  assign sdat_reloc_done_idx = 4'd0;
+
   // verilator lint_off UNUSEDSIGNAL
-  wire unused_ok = &{1'b0, xsl_req, sctl_dop_part, sctl_fetch_part, s3_pa, rf_resp[0], rsp_full};
+  wire unused_ok = &{
+    1'b0,
+    xsl_req,
+    sctl_dop_part,
+    sctl_dop_loc2,
+    sctl_dop_trk,
+    sctl_fetch_part,
+    s3_pa,
+    rf_resp[0],
+    rsp_full
+  };
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

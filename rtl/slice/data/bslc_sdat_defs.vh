@@ -1,14 +1,16 @@
 // Slice data side constants, included inside module bodies.
 
 // DATA-OP KINDS ON THE COMMIT CHANNEL
-localparam [2:0] BSLC_DOP_RD_HIT    = 3'd0;
-localparam [2:0] BSLC_DOP_WR_FULL   = 3'd1;
-localparam [2:0] BSLC_DOP_WR_MERGE  = 3'd2;
-localparam [2:0] BSLC_DOP_VICTIM_RD = 3'd3;
-localparam [2:0] BSLC_DOP_MSHR_LOAD = 3'd4;
-localparam [2:0] BSLC_DOP_WR_AROUND = 3'd5;
-localparam [2:0] BSLC_DOP_RD_ERR    = 3'd6;
-localparam BSLC_DOP_KIND_W = 3;
+localparam [3:0] BSLC_DOP_RD_HIT    = 4'd0;
+localparam [3:0] BSLC_DOP_WR_FULL   = 4'd1;
+localparam [3:0] BSLC_DOP_WR_MERGE  = 4'd2;
+localparam [3:0] BSLC_DOP_VICTIM_RD = 4'd3;
+localparam [3:0] BSLC_DOP_MSHR_LOAD = 4'd4;
+localparam [3:0] BSLC_DOP_WR_AROUND = 4'd5;
+localparam [3:0] BSLC_DOP_RD_ERR    = 4'd6;
+localparam [3:0] BSLC_DOP_SWAP_WR   = 4'd7;
+localparam [3:0] BSLC_DOP_SWAP_RD   = 4'd8;
+localparam BSLC_DOP_KIND_W = 4;
 
 // COMMIT CHANNEL FIELD WIDTHS
 localparam BSLC_SDAT_LOC_W   = 14;
@@ -16,20 +18,22 @@ localparam BSLC_SDAT_MSHR_W  = 6;
 localparam BSLC_SDAT_TRK_W   = 6;
 localparam BSLC_SDAT_ENT_W   = 4;   // writeback line-data entry index
 localparam BSLC_SDAT_CNT_W   = 7;   // data-op sequence counters
+localparam BSLC_SDAT_SWAP_W  = 4;   // swap entry, one per relocation tracker
+localparam BSLC_SDAT_SWAPS   = 16;
 
 // DATA-OP QUEUE ENTRY
 localparam BSLC_DQ_KIND_LSB  = 0;
-localparam BSLC_DQ_LOC_LSB   = 3;
-localparam BSLC_DQ_WSLOT_LSB = 17;
-localparam BSLC_DQ_PORT_LSB  = 22;
-localparam BSLC_DQ_TOKEN_LSB = 24;
-localparam BSLC_DQ_MSHR_LSB  = 31;
-localparam BSLC_DQ_TAG_LSB   = 37;
-localparam BSLC_DQ_DIRTY_BIT = 69;
-localparam BSLC_DQ_RESP_LSB  = 70;
-localparam BSLC_DQ_TRK_LSB   = 72;
-localparam BSLC_DQ_WRITE_BIT = 78;   // an error answer goes to a write
-localparam BSLC_DQ_W         = 79;
+localparam BSLC_DQ_LOC_LSB   = 4;
+localparam BSLC_DQ_WSLOT_LSB = 18;
+localparam BSLC_DQ_PORT_LSB  = 23;
+localparam BSLC_DQ_TOKEN_LSB = 25;
+localparam BSLC_DQ_MSHR_LSB  = 32;
+localparam BSLC_DQ_TAG_LSB   = 38;
+localparam BSLC_DQ_DIRTY_BIT = 70;
+localparam BSLC_DQ_RESP_LSB  = 71;
+localparam BSLC_DQ_TRK_LSB   = 73;
+localparam BSLC_DQ_WRITE_BIT = 79;   // an error answer goes to a write
+localparam BSLC_DQ_W         = 80;
 
 // FETCH RECORD KEPT IN RAM PER MSHR
 localparam BSLC_FR_TAG_LSB     = 0;
