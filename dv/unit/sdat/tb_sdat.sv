@@ -1060,6 +1060,84 @@ module tb_sdat;
     drain();
   endtask
 
+  // CORRECTION WRITE-BACK AGAINST A YOUNGER WRITE
+  // A dirty victim with a single-bit error is read for its writeback, and a
+  // full-line write of the new line to the same location issues in the next
+  // cycle. The corrected victim must never land on top of the new line. The
+  // same order must hold when a clean line with a double error is refetched
+  // while a younger write to its location is already in the pipeline.
+  int watch_loc = -1;
+  longint watch_rd[$];
+  longint watch_wr[$];
+
+  always @(posedge clk) begin
+    if (watch_loc >= 0 && u_dut.u_data_ram0.en && u_dut.u_data_ram0.addr == watch_loc) begin
+      if (u_dut.u_data_ram0.we) watch_wr.push_back(cyc);
+      else watch_rd.push_back(cyc);
+    end
+  end
+
+  // Mode 0 runs the pair alone, mode 1 puts reads of other lines behind it so
+  // that both writes pass through the write queue, and mode 2 backs the queue
+  // up first so that the pair issues from a full queue.
+  task automatic wb_order_case(int victim, int line, int loc, int mode, bit double_err);
+    int slot, id;
+    bit [511:0] data = rand_line();
+    make_resident(victim, loc, !double_err);
+    for (int k = 0; k < 3; k++) make_resident(90 + k, 40 + k, 0);
+    stage_write(data, '1, slot);
+    if (double_err) begin
+      flip(loc, 3, 5);
+      flip(loc, 3, 50);
+    end else begin
+      flip(loc, 6, 21);
+    end
+    if (mode == 2) begin
+      rsp_ready_pct = 0;
+      for (int k = 0; k < 8; k++) op_read(90 + k % 3, 1, 0);
+    end
+    wait_res(2, 0, 1, 0);
+    watch_loc = loc;
+    watch_rd.delete();
+    watch_wr.delete();
+    if (double_err) begin
+      id = take_id(1, golden[victim], OKAY, 1);
+      drive_dop(RD_HIT, loc, 0, id, 0, line_tag[victim], 0, OKAY);
+      cycle();
+      where[victim] = -1;
+    end else begin
+      drive_victim(loc, 0);
+      cycle();
+    end
+    id = take_id(0, 0, OKAY, 0);
+    drive_dop(WR_FULL, loc, slot, id, 0, line_tag[line], 0, OKAY);
+    loc_valid[loc] = 1;
+    loc_line[loc]  = line;
+    loc_dirty[loc] = 1;
+    where[line]    = loc;
+    gpoison[line]  = 0;
+    golden[line]   = data;
+    flipped[loc]   = 0;
+    cycle();
+    if (mode == 1) for (int k = 0; k < 6; k++) op_read(90 + k % 3, 1, 0);
+    idle(12);
+    rsp_ready_pct = 100;
+    drain();
+    watch_loc = -1;
+    if (watch_wr.size() != 2 || watch_rd.size() != (double_err ? 2 : 1))
+      fail($sformatf("location %0d saw reads %p and writes %p", loc, watch_rd, watch_wr));
+    op_read(line, 1, 0);
+    drain();
+  endtask
+
+  task automatic test_wb_order();
+    for (int mode = 0; mode < 3; mode++) begin
+      wb_order_case(0, 1, 3, mode, 0);
+      wb_order_case(4, 5, 6, mode, 1);
+      if (where[0] >= 0 || where[4] >= 0) fail("replaced line still mapped");
+    end
+  endtask
+
   // RESET UNDER TRAFFIC
   // Everything on chip is lost, so the reference restarts from what memory
   // holds once the writes in flight are dropped with it.
@@ -1246,6 +1324,7 @@ module tb_sdat;
       "sdat_error_answers": test_error_answers();
       "sdat_errout_busy": test_errout_busy();
       "sdat_perf": test_perf();
+      "sdat_wb_order": test_wb_order();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_check();
