@@ -39,6 +39,9 @@ rtl/slice/data/bslc_sdat_ldec.v
 rtl/slice/data/bslc_sdat_lenc.v
 rtl/slice/data/bslc_sdat_wbuf.v
 rtl/slice/data/bslc_sdat_wdb.v
+rtl/slice/data/bslc_sdat_rfetch.v
+rtl/slice/data/bslc_sdat_swap.v
+rtl/slice/data/bslc_sdat_wq.v
 rtl/slice/data/bslc_sdat.v
 rtl/slice/bslc_slice.v
 rtl/xbar/bslc_xbar_parb.v

@@ -2,7 +2,8 @@ module bslc_sdat_chk #(
     parameter int WBTS      = 64,
     parameter int LOC_W     = 14,
     parameter int DQ_DEPTH  = 32,
-    parameter int RSP_DEPTH = 4
+    parameter int RSP_DEPTH = 4,
+    parameter int SWAPS     = 16
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -48,6 +49,7 @@ module bslc_sdat_chk #(
     // data array port
     input logic               ram_en,
     input logic               ram_we,
+    input logic               ram_rd_issue,
     input logic [  LOC_W-1:0] ram_addr,
     input logic               ram_corr_next,
     input logic               wq_push,
@@ -58,7 +60,16 @@ module bslc_sdat_chk #(
     input logic               squash,
     input logic [        2:0] stage_writer,
     input logic [   3*14-1:0] stage_loc,
-    input logic               retire_no_write
+    input logic               retire_no_write,
+    // swap buffer
+    input logic               dest_issue,
+    input logic [        3:0] dest_idx,
+    input logic               dest_land,
+    input logic [        3:0] dest_land_idx,
+    input logic               reloc_done,
+    input logic [        3:0] reloc_done_idx,
+    input logic [  SWAPS-1:0] swap_armed,
+    input logic [SWAPS*14-1:0] swap_loc2
 );
 
   // Checks start two clocks after reset, because disable iff reads the
@@ -224,7 +235,7 @@ module bslc_sdat_chk #(
     end else begin
       int read_loc;
       read_loc = int'(ram_addr);
-      stale_read <= ram_en && !ram_we && pending.exists(read_loc) && pending[read_loc] > 0;
+      stale_read <= ram_rd_issue && pending.exists(read_loc) && pending[read_loc] > 0;
       begin
         logic [1:0] held;
         logic [1:0] corr;
@@ -265,13 +276,79 @@ module bslc_sdat_chk #(
   c_interlock_hold :
   cover property (@(posedge clk) disable iff (chk_active !== 1'b1) ram_we ##1 ram_en && !ram_we);
 
+  // SWAP ENTRIES
+  // Each entry sends one destination write, releases only after that write
+  // has landed in the array, and no queue op reads a destination location
+  // between the issue of its source read and the landing.
+  logic [SWAPS-1:0] dest_sent;
+  logic [SWAPS-1:0] dest_landed;
+  logic             dest_read;
+
+  always_comb begin
+    dest_read = 1'b0;
+    for (int k = 0; k < SWAPS; k++)
+    if (ram_rd_issue && swap_armed[k] && swap_loc2[14*k+:LOC_W] == ram_addr) dest_read = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dest_sent   <= '0;
+      dest_landed <= '0;
+    end else begin
+      if (dest_issue) dest_sent[dest_idx] <= 1'b1;
+      if (dest_land) dest_landed[dest_land_idx] <= 1'b1;
+      if (reloc_done) begin
+        dest_sent[reloc_done_idx]   <= 1'b0;
+        dest_landed[reloc_done_idx] <= 1'b0;
+      end
+    end
+  end
+
+  a_dest_once :
+  assert property (@(posedge clk) disable iff (chk_active !== 1'b1)
+      dest_issue |-> !dest_sent[dest_idx])
+  else begin
+    failures++;
+    $error("%m: second destination write for swap entry %0d", dest_idx);
+  end
+
+  a_land_after_issue :
+  assert property (@(posedge clk) disable iff (chk_active !== 1'b1)
+      dest_land |-> dest_sent[dest_land_idx] && !dest_landed[dest_land_idx])
+  else begin
+    failures++;
+    $error("%m: destination write of swap entry %0d landed without its issue", dest_land_idx);
+  end
+
+  a_release_after_land :
+  assert property (@(posedge clk) disable iff (chk_active !== 1'b1)
+      reloc_done |-> dest_landed[reloc_done_idx])
+  else begin
+    failures++;
+    $error("%m: swap entry %0d released before its destination write landed", reloc_done_idx);
+  end
+
+  a_no_dest_read :
+  assert property (@(posedge clk) disable iff (chk_active !== 1'b1) !dest_read)
+  else begin
+    failures++;
+    $error("%m: queue op read a location with a pending destination write");
+  end
+
+  c_dest_write :
+  cover property (@(posedge clk) disable iff (chk_active !== 1'b1) dest_issue);
+
+  c_release :
+  cover property (@(posedge clk) disable iff (chk_active !== 1'b1) reloc_done);
+
 endmodule
 
 bind bslc_sdat bslc_sdat_chk #(
     .WBTS     (WBTS),
     .LOC_W    (LOC_W),
     .DQ_DEPTH (BSLC_DOP_DEPTH),
-    .RSP_DEPTH(BSLC_RSP_DEPTH)
+    .RSP_DEPTH(BSLC_RSP_DEPTH),
+    .SWAPS    (SWAPS)
 ) u_sdat_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -313,16 +390,27 @@ bind bslc_sdat bslc_sdat_chk #(
     .rsp_pop(rsp_pop),
     .ram_en(ram_write || ram_read),
     .ram_we(ram_write),
+    .ram_rd_issue(ram_read && dq_issue),
     .ram_addr(ram_addr),
     .ram_corr_next(we3 && (s3_rd || s3_victim)),
-    .wq_push(wq_push),
-    .wq_pop(wq_pop),
+    .wq_push(u_wq.wq_push),
+    .wq_pop(u_wq.wq_pop),
     .issue_writer(s0_valid && s0_op[PW_WLOC]),
     .issue_loc(s0_op[BSLC_DQ_LOC_LSB+:14]),
     .squash(squash),
     .stage_writer({
-      s3_valid_q && s3_op_q[PW_WLOC], s2_valid_q && s2_op_q[PW_WLOC], s1_valid_q && s1_op_q[PW_WLOC]
+      s3_valid_q && s3_op_q[PW_WLOC] && !s3_op_q[PW_DEST],
+      s2_valid_q && s2_op_q[PW_WLOC] && !s2_op_q[PW_DEST],
+      s1_valid_q && s1_op_q[PW_WLOC] && !s1_op_q[PW_DEST]
     }),
     .stage_loc({s3_loc, s2_op_q[BSLC_DQ_LOC_LSB+:14], s1_op_q[BSLC_DQ_LOC_LSB+:14]}),
-    .retire_no_write(live3 && s3_op_q[PW_WLOC] && !we3)
+    .retire_no_write(live3 && s3_op_q[PW_WLOC] && !we3),
+    .dest_issue(dest_issue),
+    .dest_idx(dest_idx),
+    .dest_land(ram_write && write_tag[SWAP_W]),
+    .dest_land_idx(write_tag[SWAP_W-1:0]),
+    .reloc_done(sdat_reloc_done),
+    .reloc_done_idx(sdat_reloc_done_idx),
+    .swap_armed(u_swap.armed_q),
+    .swap_loc2(u_swap.loc2_q)
 );

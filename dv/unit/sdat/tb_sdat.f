@@ -13,6 +13,9 @@ rtl/slice/data/bslc_sdat_fill.v
 rtl/slice/data/bslc_sdat_wbuf.v
 rtl/slice/data/bslc_sdat_ldec.v
 rtl/slice/data/bslc_sdat_lenc.v
+rtl/slice/data/bslc_sdat_rfetch.v
+rtl/slice/data/bslc_sdat_swap.v
+rtl/slice/data/bslc_sdat_wq.v
 rtl/slice/data/bslc_sdat.v
 dv/checkers/bslc_fifo_chk.sv
 dv/checkers/bslc_sdat_chk.sv

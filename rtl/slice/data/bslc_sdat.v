@@ -129,9 +129,13 @@ module bslc_sdat #(
 
   localparam DEPTH = 16 * ROWS;
   localparam LOC_W = $clog2(DEPTH);
+  localparam SWAPS = BSLC_SDAT_SWAPS;
+  localparam SWAP_W = BSLC_SDAT_SWAP_W;
 
   // PIPE OP WORD
-  // A queue entry with its source and the resources it uses.
+  // A queue entry with its source and the resources it uses. A swap op
+  // updates a swap entry instead of the array, and a destination op writes
+  // a swap entry to its destination location.
   localparam PW_FWD = BSLC_DQ_W;
   localparam PW_MERGE = BSLC_DQ_W + 1;
   localparam PW_FILL = BSLC_DQ_W + 2;
@@ -143,13 +147,9 @@ module bslc_sdat #(
   localparam PW_ACK = BSLC_DQ_W + 8;
   localparam PW_WDB = BSLC_DQ_W + 9;
   localparam PW_DOP = BSLC_DQ_W + 10;
-  localparam PW_W = BSLC_DQ_W + 11;
-
-  // REFETCH STATES
-  localparam [1:0] RF_IDLE = 2'd0;
-  localparam [1:0] RF_AR = 2'd1;
-  localparam [1:0] RF_WAIT = 2'd2;
-  localparam [1:0] RF_FILL = 2'd3;
+  localparam PW_SWAP = BSLC_DQ_W + 11;
+  localparam PW_DEST = BSLC_DQ_W + 12;
+  localparam PW_W = BSLC_DQ_W + 13;
 
   integer i;
 
@@ -262,9 +262,13 @@ module bslc_sdat #(
   );
 
   // DATA-OP QUEUE
+  // Swap ops carry their swap entry in the tracker field, since they take no
+  // writeback tracker.
+  wire sctl_swap = sctl_dop_kind == BSLC_DOP_SWAP_WR || sctl_dop_kind == BSLC_DOP_SWAP_RD;
+  wire [5:0] dq_push_trk = sctl_swap ? {2'd0, sctl_dop_trk} : trk_alloc_idx;
   wire [BSLC_DQ_W-1:0] dq_push_entry = {
     sctl_dop_write,
-    trk_alloc_idx,
+    dq_push_trk,
     sctl_dop_resp,
     sctl_dop_dirty,
     sctl_dop_tag,
@@ -327,7 +331,7 @@ module bslc_sdat #(
   wire                 rf_line_valid;
   wire [        511:0] rf_line;
   wire [          1:0] rf_resp;
-  reg  [         31:0] rf_tag_q;
+  wire [         31:0] rf_tag;
 
   bslc_sdat_fill #(
       .SLICE(SLICE),
@@ -367,7 +371,7 @@ module bslc_sdat #(
       .mload_mshr    (mload_mshr),
       .mload_line    (mload_line),
       .rf_ar_valid   (rf_ar_valid),
-      .rf_tag        (rf_tag_q),
+      .rf_tag        (rf_tag),
       .rf_ar_accept  (rf_ar_accept),
       .rf_line_valid (rf_line_valid),
       .rf_line       (rf_line),
@@ -397,7 +401,15 @@ module bslc_sdat #(
   reg [7:0] s3_single_q;
   reg [7:0] s3_double_q;
   reg [7:0] s3_syndrome_q;
+  reg [7:0] s3_dest_poison_q;
   reg s3_beat_q;
+
+  wire [13:0] s1_loc = s1_op_q[BSLC_DQ_LOC_LSB+:14];
+  wire [13:0] s2_loc = s2_op_q[BSLC_DQ_LOC_LSB+:14];
+  wire [13:0] s3_loc = s3_op_q[BSLC_DQ_LOC_LSB+:14];
+  wire [SWAP_W-1:0] s1_swap_idx = s1_op_q[BSLC_DQ_TRK_LSB+:SWAP_W];
+  wire [SWAP_W-1:0] s2_swap_idx = s2_op_q[BSLC_DQ_TRK_LSB+:SWAP_W];
+  wire [SWAP_W-1:0] s3_swap_idx = s3_op_q[BSLC_DQ_TRK_LSB+:SWAP_W];
 
   // RESPONSE FIFO STATE
   wire rsp_empty;
@@ -406,10 +418,34 @@ module bslc_sdat #(
   wire rsp_pop = sl_rsp_ready && !rsp_empty;
   wire rsp3;
 
-  // REFETCH STATE
-  reg [1:0] rf_state_q;
-  reg [13:0] rf_loc_q;
-  reg force_q;
+  // REFETCH
+  wire rf_busy;
+  wire refill_issue;
+  wire [13:0] rf_loc;
+  wire force_dirty;
+  wire squash;
+  wire [31:0] s3_tag = s3_op_q[BSLC_DQ_TAG_LSB+:32];
+
+  bslc_sdat_rfetch #(
+      .LOC_W(14)
+  ) u_rfetch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .squash     (squash),
+      .squash_tag (s3_tag),
+      .squash_loc (s3_loc),
+      .ar_valid   (rf_ar_valid),
+      .tag        (rf_tag),
+      .ar_accept  (rf_ar_accept),
+      .line_valid (rf_line_valid),
+      .line_err   (rf_resp[1]),
+      .busy       (rf_busy),
+      .refill     (refill_issue),
+      .loc        (rf_loc),
+      .issue      (dq_issue),
+      .force_dirty(force_dirty),
+      .ev_err     (sdat_ev_refetch_err)
+  );
 
   // ISSUE RESOURCES
   // A blocked write response needs one clock without an acknowledge at stage 3.
@@ -426,12 +462,6 @@ module bslc_sdat #(
                           (s2_valid_q && s2_op_q[PW_FILL] && s2_op_q[PW_WBE]) ||
                           (s3_valid_q && s3_op_q[PW_FILL] && s3_op_q[PW_WBE]);
   wire ack_block = b_wait && s1_valid_q && s1_op_q[PW_ACK] && s2_valid_q && s2_op_q[PW_ACK];
-  wire we3;
-  reg s4_we_q;
-  reg [1:0] wq_valid_q;
-  reg [13:0] wq_loc_q[0:1];
-  reg [13:0] s4_loc_q;
-  wire port_full = wq_valid_q[1] && s4_we_q;
 
   // DATA-OP HEAD DECODE
   wire [3:0] hd_kind = dq_head[BSLC_DQ_KIND_LSB+:4];
@@ -443,38 +473,74 @@ module bslc_sdat #(
   wire hd_mload = hd_kind == BSLC_DOP_MSHR_LOAD;
   wire hd_around = hd_kind == BSLC_DOP_WR_AROUND;
   wire hd_rderr = hd_kind == BSLC_DOP_RD_ERR;
+  wire hd_swap_wr = hd_kind == BSLC_DOP_SWAP_WR;
+  wire hd_swap_rd = hd_kind == BSLC_DOP_SWAP_RD;
   wire hd_rderr_wr = hd_rderr && dq_head[BSLC_DQ_WRITE_BIT];
-  wire hd_ramrd = hd_rd || hd_merge || hd_victim;
-  wire hd_wloc = hd_full || hd_merge;
   wire hd_rsp = hd_rd || (hd_rderr && !hd_rderr_wr);
   wire hd_wbe = hd_victim || hd_around;
-  wire hd_ack = hd_full || hd_merge || hd_mload || hd_rderr_wr;
-  wire hd_wdb = hd_full || hd_merge || hd_mload || hd_around || hd_rderr_wr;
+  wire hd_ack = hd_full || hd_merge || hd_mload || hd_rderr_wr || hd_swap_wr;
+  wire hd_wdb = hd_full || hd_merge || hd_mload || hd_around || hd_rderr_wr || hd_swap_wr;
+
+  // PENDING DESTINATIONS
+  // A write to a destination whose source read is done goes into the swap
+  // entry, and it waits while that read is in flight. After the destination
+  // write has issued, a write follows it in the pipeline as usual. Any other
+  // op that reads the location waits until the destination write has landed.
+  wire hd_dest;
+  wire hd_dest_src_done;
+  wire hd_dest_sent;
+  wire [SWAP_W-1:0] hd_dest_idx;
+  wire hd_to_swap = (hd_full || hd_merge) && hd_dest && hd_dest_src_done && !hd_dest_sent;
+  wire hd_ramrd = (hd_rd || hd_merge || hd_victim || hd_swap_rd) && !hd_to_swap;
+  wire hd_wloc = (hd_full || hd_merge) && !hd_to_swap;
+  wire hd_dest_wait = hd_dest && (hd_ramrd || (hd_full && !hd_dest_src_done));
 
   // SAME-LOCATION INTERLOCK
   // A correction write-back is known only from stage 4 on. The younger reads
   // issued before that correct the line by themselves, and it still lands
   // ahead of every younger write.
-  wire lock_s1 = s1_valid_q && s1_op_q[PW_WLOC] && s1_op_q[BSLC_DQ_LOC_LSB+:14] == hd_loc;
-  wire lock_s2 = s2_valid_q && s2_op_q[PW_WLOC] && s2_op_q[BSLC_DQ_LOC_LSB+:14] == hd_loc;
-  wire lock_s3 = s3_valid_q && s3_op_q[PW_WLOC] && s3_op_q[BSLC_DQ_LOC_LSB+:14] == hd_loc;
-  wire lock_s4 = s4_we_q && s4_loc_q == hd_loc;
-  wire lock_wq0 = wq_valid_q[0] && wq_loc_q[0] == hd_loc;
-  wire lock_wq1 = wq_valid_q[1] && wq_loc_q[1] == hd_loc;
-  wire lock_any = lock_s1 || lock_s2 || lock_s3 || lock_s4 || lock_wq0 || lock_wq1;
+  wire wq_head_match;
+  wire port_full;
+  wire lock_s1 = s1_valid_q && s1_op_q[PW_WLOC] && s1_loc == hd_loc;
+  wire lock_s2 = s2_valid_q && s2_op_q[PW_WLOC] && s2_loc == hd_loc;
+  wire lock_s3 = s3_valid_q && s3_op_q[PW_WLOC] && s3_loc == hd_loc;
+  wire lock_any = lock_s1 || lock_s2 || lock_s3 || wq_head_match;
+
+  // ARRAY AND WRITE-DATA READS
+  // The head reads the array and its write-data slot whenever its location is
+  // free, before the issue decision. The enables therefore come from flops and
+  // short compares, and a read whose op does not issue is simply dropped.
+  wire hold = s3_refetch_q || rf_busy;
+  wire ram_read = dq_head_valid && hd_ramrd && !hold && !port_full && !lock_any && !hd_dest;
+
+  assign wdb_rd_en   = dq_head_valid && hd_wdb;
+  assign wdb_rd_slot = dq_head[BSLC_DQ_WSLOT_LSB+:5];
 
   // ISSUE SELECT
-  wire hold = s3_refetch_q || rf_state_q != RF_IDLE;
+  // The refetch write goes first. A fill and a destination write both go
+  // ahead of the queue head and take turns when both are ready.
+  wire dest_valid;
+  wire [SWAP_W-1:0] dest_idx;
+  wire [13:0] dest_loc;
   wire cand_eo = cand_resp[1] && cand_merge;
   wire       fill_ok = cand_valid && (!cand_fwd || rsp_room) &&
                        (!cand_eo || (wbe_room && !eo_busy && !eo_in_pipe));
-  wire       dop_ok = dq_head_valid && (!hd_ramrd || (!port_full && !lock_any)) &&
-                      (!hd_rsp || rsp_room) && (!hd_wbe || wbe_room) && (!hd_ack || !ack_block);
-  wire refill_issue = rf_state_q == RF_FILL;
+  wire dop_ok = dq_head_valid && (!hd_ramrd || ram_read) && !hd_dest_wait &&
+                (!hd_rsp || rsp_room) && (!hd_wbe || wbe_room) && (!hd_ack || !ack_block);
+  reg dest_turn_q;
+  wire fill_go = !hold && fill_ok;
+  wire dest_go = dest_valid && !refill_issue && !s3_refetch_q;
+  wire dest_issue = dest_go && (!fill_go || dest_turn_q);
 
-  assign fill_issue = !hold && fill_ok;
-  assign dq_issue   = !hold && !fill_ok && dop_ok;
+  assign fill_issue = fill_go && !dest_issue;
+  assign dq_issue   = !hold && !fill_go && !dest_issue && dop_ok;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dest_turn_q <= 1'b0;
+    else if (fill_go && dest_go) dest_turn_q <= !dest_issue;
+  end
+
+  // STAGE 0 OP
   wire [BSLC_DQ_W-1:0] fill_entry;
   assign fill_entry[BSLC_DQ_KIND_LSB+:4]  = 4'd0;
   assign fill_entry[BSLC_DQ_LOC_LSB+:14]  = cand_loc;
@@ -490,21 +556,36 @@ module bslc_sdat #(
 
   wire [BSLC_DQ_W-1:0] refill_entry;
   assign refill_entry[BSLC_DQ_KIND_LSB+:4]  = 4'd0;
-  assign refill_entry[BSLC_DQ_LOC_LSB+:14]  = rf_loc_q;
+  assign refill_entry[BSLC_DQ_LOC_LSB+:14]  = rf_loc;
   assign refill_entry[BSLC_DQ_WSLOT_LSB+:5] = 5'd0;
   assign refill_entry[BSLC_DQ_PORT_LSB+:2]  = 2'd0;
   assign refill_entry[BSLC_DQ_TOKEN_LSB+:7] = 7'd0;
   assign refill_entry[BSLC_DQ_MSHR_LSB+:6]  = 6'd0;
-  assign refill_entry[BSLC_DQ_TAG_LSB+:32]  = rf_tag_q;
+  assign refill_entry[BSLC_DQ_TAG_LSB+:32]  = rf_tag;
   assign refill_entry[BSLC_DQ_DIRTY_BIT]    = 1'b0;
   assign refill_entry[BSLC_DQ_RESP_LSB+:2]  = 2'd0;
   assign refill_entry[BSLC_DQ_TRK_LSB+:6]   = 6'd0;
   assign refill_entry[BSLC_DQ_WRITE_BIT]    = 1'b0;
 
-  wire [BSLC_DQ_W-1:0] dop_entry;
-  assign dop_entry[BSLC_DQ_DIRTY_BIT-1:0]           = dq_head[BSLC_DQ_DIRTY_BIT-1:0];
-  assign dop_entry[BSLC_DQ_DIRTY_BIT]               = dq_head[BSLC_DQ_DIRTY_BIT] || force_q;
-  assign dop_entry[BSLC_DQ_W-1:BSLC_DQ_DIRTY_BIT+1] = dq_head[BSLC_DQ_W-1:BSLC_DQ_DIRTY_BIT+1];
+  wire [BSLC_DQ_W-1:0] dest_entry;
+  assign dest_entry[BSLC_DQ_KIND_LSB+:4]  = 4'd0;
+  assign dest_entry[BSLC_DQ_LOC_LSB+:14]  = dest_loc;
+  assign dest_entry[BSLC_DQ_WSLOT_LSB+:5] = 5'd0;
+  assign dest_entry[BSLC_DQ_PORT_LSB+:2]  = 2'd0;
+  assign dest_entry[BSLC_DQ_TOKEN_LSB+:7] = 7'd0;
+  assign dest_entry[BSLC_DQ_MSHR_LSB+:6]  = 6'd0;
+  assign dest_entry[BSLC_DQ_TAG_LSB+:32]  = 32'd0;
+  assign dest_entry[BSLC_DQ_DIRTY_BIT]    = 1'b0;
+  assign dest_entry[BSLC_DQ_RESP_LSB+:2]  = 2'd0;
+  assign dest_entry[BSLC_DQ_TRK_LSB+:6]   = {2'd0, dest_idx};
+  assign dest_entry[BSLC_DQ_WRITE_BIT]    = 1'b0;
+
+  reg [BSLC_DQ_W-1:0] dop_entry;
+  always @(*) begin
+    dop_entry = dq_head;
+    dop_entry[BSLC_DQ_DIRTY_BIT] = dq_head[BSLC_DQ_DIRTY_BIT] || force_dirty;
+    if (hd_to_swap) dop_entry[BSLC_DQ_TRK_LSB+:6] = {2'd0, hd_dest_idx};
+  end
 
   reg [PW_W-1:0] s0_op;
   always @(*) begin
@@ -512,6 +593,10 @@ module bslc_sdat #(
     if (refill_issue) begin
       s0_op[BSLC_DQ_W-1:0] = refill_entry;
       s0_op[PW_REFILL]     = 1'b1;
+      s0_op[PW_WLOC]       = 1'b1;
+    end else if (dest_issue) begin
+      s0_op[BSLC_DQ_W-1:0] = dest_entry;
+      s0_op[PW_DEST]       = 1'b1;
       s0_op[PW_WLOC]       = 1'b1;
     end else if (fill_issue) begin
       s0_op[BSLC_DQ_W-1:0] = fill_entry;
@@ -524,6 +609,7 @@ module bslc_sdat #(
     end else begin
       s0_op[BSLC_DQ_W-1:0] = dop_entry;
       s0_op[PW_DOP]        = 1'b1;
+      s0_op[PW_SWAP]       = hd_swap_wr || hd_swap_rd || hd_to_swap;
       s0_op[PW_WLOC]       = hd_wloc;
       s0_op[PW_RAMRD]      = hd_ramrd;
       s0_op[PW_RSP]        = hd_rsp;
@@ -533,17 +619,14 @@ module bslc_sdat #(
     end
   end
 
-  wire s0_valid = refill_issue || fill_issue || dq_issue;
-
-  assign wdb_rd_en   = dq_issue && hd_wdb;
-  assign wdb_rd_slot = dq_head[BSLC_DQ_WSLOT_LSB+:5];
+  wire s0_valid = refill_issue || dest_issue || fill_issue || dq_issue;
 
   // SQUASH ON A CLEAN UNCORRECTABLE LINE
   // The op stays in the queue and the younger ops behind it are dropped before
   // they have any effect. The queue rewinds to it and it runs again once the
   // refetched line is in place, so later ops on the line keep their order.
-  wire squash = s3_valid_q && s3_refetch_q;
-
+  // Destination writes do not depend on queue order and run on.
+  assign squash             = s3_valid_q && s3_refetch_q;
   assign dq_rewind          = squash;
   assign fill_cancel_a      = squash && s1_valid_q && s1_op_q[PW_FILL];
   assign fill_cancel_a_mshr = s1_op_q[BSLC_DQ_MSHR_LSB+:6];
@@ -559,7 +642,7 @@ module bslc_sdat #(
       s2_op_q    <= {PW_W{1'b0}};
     end else begin
       s1_valid_q <= s0_valid && !squash;
-      s2_valid_q <= s1_valid_q && !squash;
+      s2_valid_q <= s1_valid_q && (!squash || s1_op_q[PW_DEST]);
       s1_op_q    <= s0_op;
       s2_op_q    <= s1_op_q;
     end
@@ -570,25 +653,12 @@ module bslc_sdat #(
   wire [    287:0] ram1_rdata;
   wire [    287:0] s3_col0;
   wire [    287:0] s3_col1;
-  reg  [    287:0] s4_col0_q;
-  reg  [    287:0] s4_col1_q;
-  reg  [    287:0] wq_col0_q                                                       [0:1];
-  reg  [    287:0] wq_col1_q                                                       [0:1];
-  wire [     13:0] s3_loc = s3_op_q[BSLC_DQ_LOC_LSB+:14];
-
-  // ARRAY PORT
-  // Reads take the port first. A write from stage 4 that meets a read or an
-  // older queued write waits in a two-entry write queue and lands at a later
-  // clock without a read, so writes stay in order. Reads wait only while the
-  // queue is full and stage 4 holds another write.
-  wire             ram_read = dq_issue && hd_ramrd;
-  wire             wq_pop = !ram_read && wq_valid_q[0];
-  wire             wq_push = s4_we_q && (ram_read || wq_valid_q[0]);
-  wire             write_s4 = !ram_read && !wq_valid_q[0] && s4_we_q;
-  wire             ram_write = wq_pop || write_s4;
-  wire [     13:0] write_loc = wq_valid_q[0] ? wq_loc_q[0] : s4_loc_q;
-  wire [    287:0] write_col0 = wq_valid_q[0] ? wq_col0_q[0] : s4_col0_q;
-  wire [    287:0] write_col1 = wq_valid_q[0] ? wq_col1_q[0] : s4_col1_q;
+  wire             we3;
+  wire             ram_write;
+  wire [     13:0] write_loc;
+  wire [    287:0] write_col0;
+  wire [    287:0] write_col1;
+  wire [SWAP_W:0]  write_tag;
   wire [LOC_W-1:0] ram_addr = ram_write ? write_loc[LOC_W-1:0] : hd_loc[LOC_W-1:0];
 
   bslc_ram_1rw #(
@@ -635,9 +705,12 @@ module bslc_sdat #(
   wire [7:0] s2_double = s2_ramrd ? s2_double_raw : 8'd0;
   wire [3:0] s2_kind = s2_op_q[BSLC_DQ_KIND_LSB+:4];
   wire s2_fill = s2_op_q[PW_FILL];
+  wire s2_dest = s2_op_q[PW_DEST];
   wire         s2_refetch = s2_valid_q && s2_ramrd && !s2_op_q[BSLC_DQ_DIRTY_BIT] &&
-                            (s2_kind == BSLC_DOP_RD_HIT || s2_kind == BSLC_DOP_WR_MERGE) &&
-                            |s2_double;
+                            (s2_kind == BSLC_DOP_RD_HIT || s2_kind == BSLC_DOP_WR_MERGE ||
+                             s2_kind == BSLC_DOP_SWAP_RD) && |s2_double;
+  wire [511:0] swap_rd_data;
+  wire [  7:0] swap_rd_poison;
 
   // The reported word is the lowest failing one, uncorrectable first, and
   // words 4 to 7 sit in beat 1.
@@ -660,6 +733,7 @@ module bslc_sdat #(
     else if (s2_fill) s2_old = fill_rd_line;
     else s2_old = s2_corr;
     if (s2_fill) s2_new = s2_op_q[PW_MERGE] ? fill_rd_merge : {64'd0, fill_rd_merge[511:0]};
+    else if (s2_dest) s2_new = {64'hFFFF_FFFF_FFFF_FFFF, swap_rd_data};
     else if (s2_kind == BSLC_DOP_WR_FULL && s2_op_q[PW_DOP])
       s2_new = {64'hFFFF_FFFF_FFFF_FFFF, wdb_rd_line[511:0]};
     else if (s2_op_q[PW_WDB]) s2_new = wdb_rd_line;
@@ -679,23 +753,25 @@ module bslc_sdat #(
   // STAGE 3 REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid_q    <= 1'b0;
-      s3_op_q       <= {PW_W{1'b0}};
-      s3_install_q  <= 1'b0;
-      s3_refetch_q  <= 1'b0;
-      s3_single_q   <= 8'd0;
-      s3_double_q   <= 8'd0;
-      s3_syndrome_q <= 8'd0;
-      s3_beat_q     <= 1'b0;
+      s3_valid_q       <= 1'b0;
+      s3_op_q          <= {PW_W{1'b0}};
+      s3_install_q     <= 1'b0;
+      s3_refetch_q     <= 1'b0;
+      s3_single_q      <= 8'd0;
+      s3_double_q      <= 8'd0;
+      s3_syndrome_q    <= 8'd0;
+      s3_dest_poison_q <= 8'd0;
+      s3_beat_q        <= 1'b0;
     end else begin
-      s3_valid_q    <= s2_valid_q && !squash;
-      s3_op_q       <= s2_op_out;
-      s3_install_q  <= s2_fill && fill_rd_record[BSLC_FR_INSTALL_BIT];
-      s3_refetch_q  <= s2_refetch && !squash;
-      s3_single_q   <= s2_single;
-      s3_double_q   <= s2_double;
-      s3_syndrome_q <= s2_syndrome;
-      s3_beat_q     <= s2_beat;
+      s3_valid_q       <= s2_valid_q && (!squash || s2_dest);
+      s3_op_q          <= s2_op_out;
+      s3_install_q     <= s2_fill && fill_rd_record[BSLC_FR_INSTALL_BIT];
+      s3_refetch_q     <= s2_refetch && !squash;
+      s3_single_q      <= s2_single;
+      s3_double_q      <= s2_double;
+      s3_syndrome_q    <= s2_syndrome;
+      s3_dest_poison_q <= s2_dest ? swap_rd_poison : 8'd0;
+      s3_beat_q        <= s2_beat;
     end
   end
 
@@ -707,21 +783,24 @@ module bslc_sdat #(
   // STAGE 3 DECODE
   wire [  3:0] s3_kind = s3_op_q[BSLC_DQ_KIND_LSB+:4];
   wire         s3_dop = s3_op_q[PW_DOP];
+  wire         s3_swap = s3_op_q[PW_SWAP];
+  wire         s3_dest = s3_op_q[PW_DEST];
   wire         s3_fill = s3_op_q[PW_FILL];
   wire         s3_refill = s3_op_q[PW_REFILL];
   wire         live3 = s3_valid_q && !s3_refetch_q;
   wire         s3_rd = s3_dop && s3_kind == BSLC_DOP_RD_HIT;
-  wire         s3_full = s3_dop && s3_kind == BSLC_DOP_WR_FULL;
-  wire         s3_merge = s3_dop && s3_kind == BSLC_DOP_WR_MERGE;
+  wire         s3_full = s3_dop && s3_kind == BSLC_DOP_WR_FULL && !s3_swap;
+  wire         s3_merge = s3_dop && s3_kind == BSLC_DOP_WR_MERGE && !s3_swap;
   wire         s3_victim = s3_dop && s3_kind == BSLC_DOP_VICTIM_RD;
   wire         s3_mload = s3_dop && s3_kind == BSLC_DOP_MSHR_LOAD;
   wire         s3_around = s3_dop && s3_kind == BSLC_DOP_WR_AROUND;
   wire         s3_rderr = s3_dop && s3_kind == BSLC_DOP_RD_ERR;
+  wire         s3_swap_rd = s3_dop && s3_kind == BSLC_DOP_SWAP_RD;
+  wire         s3_swap_merge = s3_dop && s3_swap && !s3_swap_rd;
   wire [  1:0] s3_resp = s3_op_q[BSLC_DQ_RESP_LSB+:2];
   wire         s3_fill_err = s3_fill && s3_resp[1];
   wire         s3_single_any = |s3_single_q;
   wire         s3_double_any = |s3_double_q;
-  wire [ 31:0] s3_tag = s3_op_q[BSLC_DQ_TAG_LSB+:32];
   wire [  5:0] s3_mshr = s3_op_q[BSLC_DQ_MSHR_LSB+:6];
   wire [ 63:0] s3_mask = s3_new_q[575:512];
 
@@ -741,10 +820,11 @@ module bslc_sdat #(
 
   wire s3_rmw_bad = |(s3_double_q & s3_word_any & ~s3_word_full);
   wire [7:0] s3_poison = s3_merge ? (s3_double_q & ~s3_word_full) :
-                         (s3_rd || s3_victim) ? s3_double_q : 8'd0;
+                         (s3_rd || s3_victim) ? s3_double_q :
+                         s3_dest_poison_q;
 
   // ARRAY WRITE
-  assign we3 = live3 && (s3_full || s3_merge || s3_refill ||
+  assign we3 = live3 && (s3_full || s3_merge || s3_refill || s3_dest ||
                          (s3_fill && s3_install_q && !s3_fill_err) ||
                          ((s3_rd || s3_victim) && s3_single_any));
 
@@ -756,45 +836,91 @@ module bslc_sdat #(
   );
 
   // STAGE 4 AND WRITE QUEUE
-  // The coded line is registered before the array, so the merge and encoder
-  // do not share a cycle with the wire to the macros. In the queue entry 0 is
-  // the oldest. A pop shifts entry 1 down, and a push fills the first free
-  // entry after the shift.
-  wire wq_keep1 = wq_valid_q[1] && !wq_pop;
-  wire wq_low_free = wq_pop ? !wq_valid_q[1] : !wq_valid_q[0];
-  wire [1:0] wq_load = {
-    wq_push && !wq_low_free, (wq_push && wq_low_free) || (wq_pop && wq_valid_q[1])
-  };
+  bslc_sdat_wq #(
+      .LOC_W(14),
+      .COL_W(BSLC_DATA_COL_W),
+      .TAG_W(SWAP_W + 1)
+  ) u_wq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (we3),
+      .in_loc    (s3_loc),
+      .in_col0   (s3_col0),
+      .in_col1   (s3_col1),
+      .in_tag    ({s3_dest, s3_swap_idx}),
+      .read      (ram_read),
+      .full      (port_full),
+      .write     (ram_write),
+      .write_loc (write_loc),
+      .write_col0(write_col0),
+      .write_col1(write_col1),
+      .write_tag (write_tag),
+      .head_loc  (hd_loc),
+      .head_match(wq_head_match)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s4_we_q     <= 1'b0;
-      s4_loc_q    <= 14'd0;
-      wq_valid_q  <= 2'b00;
-      wq_loc_q[0] <= 14'd0;
-      wq_loc_q[1] <= 14'd0;
-    end else begin
-      s4_we_q <= we3;
-      s4_loc_q <= s3_loc;
-      wq_valid_q[0] <= (wq_pop ? wq_valid_q[1] : wq_valid_q[0]) || wq_push;
-      wq_valid_q[1] <= wq_keep1 || (wq_push && !wq_low_free);
-      if (wq_load[0]) wq_loc_q[0] <= (wq_pop && wq_valid_q[1]) ? wq_loc_q[1] : s4_loc_q;
-      if (wq_load[1]) wq_loc_q[1] <= s4_loc_q;
-    end
+  // SWAP BUFFER
+  // An entry with a merge or a source read between issue and stage 3 is not
+  // offered for its destination write, so the write reads the finished line.
+  reg  [SWAPS-1:0] swap_busy;
+  wire [SWAPS-1:0] swap_disarm;
+  wire             swap_merge_bad;
+  reg  [SWAPS-1:0] disarm_vec;
+
+  always @(*) begin
+    swap_busy  = {SWAPS{1'b0}};
+    disarm_vec = {SWAPS{1'b0}};
+    if (dq_issue && (hd_swap_wr || hd_to_swap)) swap_busy[dop_entry[BSLC_DQ_TRK_LSB+:SWAP_W]] = 1'b1;
+    if (s1_valid_q && s1_op_q[PW_SWAP]) swap_busy[s1_swap_idx] = 1'b1;
+    if (s2_valid_q && s2_op_q[PW_SWAP]) swap_busy[s2_swap_idx] = 1'b1;
+    if (s3_valid_q && s3_op_q[PW_SWAP]) swap_busy[s3_swap_idx] = 1'b1;
+    if (squash && s1_valid_q && s1_op_q[PW_DOP] && s1_op_q[BSLC_DQ_KIND_LSB+:4] == BSLC_DOP_SWAP_RD)
+      disarm_vec[s1_swap_idx] = 1'b1;
+    if (squash && s2_valid_q && s2_op_q[PW_DOP] && s2_kind == BSLC_DOP_SWAP_RD)
+      disarm_vec[s2_swap_idx] = 1'b1;
+    if (squash && s3_swap_rd) disarm_vec[s3_swap_idx] = 1'b1;
   end
 
-  always @(posedge clk) begin
-    s4_col0_q <= s3_col0;
-    s4_col1_q <= s3_col1;
-    if (wq_load[0]) begin
-      wq_col0_q[0] <= (wq_pop && wq_valid_q[1]) ? wq_col0_q[1] : s4_col0_q;
-      wq_col1_q[0] <= (wq_pop && wq_valid_q[1]) ? wq_col1_q[1] : s4_col1_q;
-    end
-    if (wq_load[1]) begin
-      wq_col0_q[1] <= s4_col0_q;
-      wq_col1_q[1] <= s4_col1_q;
-    end
-  end
+  assign swap_disarm = disarm_vec;
+
+  bslc_sdat_swap #(
+      .SWAPS(SWAPS),
+      .IDX_W(SWAP_W),
+      .LOC_W(14)
+  ) u_swap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rec_valid     (sctl_dop_valid && sctl_dop_kind == BSLC_DOP_SWAP_RD),
+      .rec_idx       (sctl_dop_trk),
+      .rec_loc2      (sctl_dop_loc2),
+      .arm_valid     (dq_issue && hd_swap_rd),
+      .arm_idx       (dq_head[BSLC_DQ_TRK_LSB+:SWAP_W]),
+      .disarm        (swap_disarm),
+      .head_loc      (hd_loc),
+      .head_match    (hd_dest),
+      .head_src_done (hd_dest_src_done),
+      .head_dest_sent(hd_dest_sent),
+      .head_idx      (hd_dest_idx),
+      .merge_valid   (live3 && s3_swap_merge),
+      .source_valid  (live3 && s3_swap_rd),
+      .upd_idx       (s3_swap_idx),
+      .upd_data      (s3_swap_rd ? s3_old_q : s3_new_q[511:0]),
+      .upd_mask      (s3_mask),
+      .upd_double    (s3_double_q),
+      .merge_bad     (swap_merge_bad),
+      .busy          (swap_busy),
+      .dest_valid    (dest_valid),
+      .dest_idx      (dest_idx),
+      .dest_loc      (dest_loc),
+      .dest_issue    (dest_issue),
+      .rd_idx        (s2_swap_idx),
+      .rd_data       (swap_rd_data),
+      .rd_poison     (swap_rd_poison),
+      .land_valid    (ram_write && write_tag[SWAP_W]),
+      .land_idx      (write_tag[SWAP_W-1:0]),
+      .done_valid    (sdat_reloc_done),
+      .done_idx      (sdat_reloc_done_idx)
+  );
 
   // RETIRE
   assign dq_retire = live3 && s3_dop;
@@ -865,6 +991,7 @@ module bslc_sdat #(
   always @(*) begin
     if (s3_rderr) ack3_resp = s3_resp;
     else if (s3_merge && s3_rmw_bad) ack3_resp = BSLC_RESP_SLVERR;
+    else if (s3_swap_merge && swap_merge_bad) ack3_resp = BSLC_RESP_SLVERR;
     else ack3_resp = BSLC_RESP_OKAY;
   end
 
@@ -893,47 +1020,6 @@ module bslc_sdat #(
   assign sdat_ev_ecc_line       = s3_line_addr;
   assign sdat_ev_ecc_syndrome   = s3_syndrome_q;
   assign sdat_ev_ecc_refetch    = s3_refetch_q;
-  assign sdat_ev_refetch_err    = rf_state_q == RF_WAIT && rf_line_valid && rf_resp[1];
-
-  // REFETCH OF A CLEAN LINE
-  assign rf_ar_valid            = rf_state_q == RF_AR;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rf_state_q <= RF_IDLE;
-      rf_tag_q   <= 32'd0;
-      rf_loc_q   <= {LOC_W{1'b0}};
-      force_q    <= 1'b0;
-    end else begin
-      case (rf_state_q)
-        RF_IDLE: begin
-          if (squash) begin
-            rf_state_q <= RF_AR;
-            rf_tag_q   <= s3_tag;
-            rf_loc_q   <= s3_loc;
-          end
-        end
-        RF_AR: begin
-          if (rf_ar_accept) rf_state_q <= RF_WAIT;
-        end
-        RF_WAIT: begin
-          if (rf_line_valid) begin
-            if (rf_resp[1]) begin
-              rf_state_q <= RF_IDLE;
-              force_q    <= 1'b1;
-            end else begin
-              rf_state_q <= RF_FILL;
-            end
-          end
-        end
-        default: begin
-          rf_state_q <= RF_IDLE;
-          force_q    <= 1'b1;
-        end
-      endcase
-      if (dq_issue) force_q <= 1'b0;
-    end
-  end
 
   // FIXED DOWNSTREAM FIELDS
   assign sl_m_awlen   = BSLC_SDAT_LEN;
@@ -951,22 +1037,8 @@ module bslc_sdat #(
   assign sl_m_arprot  = 3'd0;
   assign sl_m_arqos   = 4'd0;
 
-  // RELOCATION RELEASE
-  assign sdat_reloc_done     = 1'b0;
-  assign sdat_reloc_done_idx = 4'd0;
-
   // verilator lint_off UNUSEDSIGNAL
-  wire unused_ok = &{
-    1'b0,
-    xsl_req,
-    sctl_dop_part,
-    sctl_dop_loc2,
-    sctl_dop_trk,
-    sctl_fetch_part,
-    s3_pa,
-    rf_resp[0],
-    rsp_full
-  };
+  wire unused_ok = &{1'b0, xsl_req, sctl_dop_part, sctl_fetch_part, s3_pa, rf_resp[0], rsp_full};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

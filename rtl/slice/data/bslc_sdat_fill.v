@@ -235,7 +235,7 @@ module bslc_sdat_fill #(
       .we   (r_fill && !m_rlast),
       .waddr(r_mshr),
       .wdata(m_rdata),
-      .re   (issue),
+      .re   (cand_valid_q),
       .raddr(cand_mshr_q),
       .rdata(fill_beat0)
   );
@@ -248,7 +248,7 @@ module bslc_sdat_fill #(
       .we   (r_fill && m_rlast),
       .waddr(r_mshr),
       .wdata(m_rdata),
-      .re   (issue),
+      .re   (cand_valid_q),
       .raddr(cand_mshr_q),
       .rdata(fill_beat1)
   );
@@ -264,7 +264,7 @@ module bslc_sdat_fill #(
       .we   (mload_valid),
       .waddr(mload_mshr),
       .wdata(mload_line),
-      .re   (issue),
+      .re   (cand_valid_q),
       .raddr(cand_mshr_q),
       .rdata(rd_merge)
   );
@@ -278,7 +278,7 @@ module bslc_sdat_fill #(
       .we   (fetch_valid),
       .waddr(fetch_mshr),
       .wdata({fetch_install, fetch_token, fetch_port, fetch_tag}),
-      .re   (issue),
+      .re   (cand_valid_q),
       .raddr(cand_mshr_q),
       .rdata(rd_record)
   );
