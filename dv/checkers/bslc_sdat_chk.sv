@@ -69,6 +69,8 @@ module bslc_sdat_chk #(
     input logic               reloc_done,
     input logic [        3:0] reloc_done_idx,
     input logic [  SWAPS-1:0] swap_armed,
+    input logic               swap_wr_issue,
+    input logic [        3:0] swap_wr_idx,
     input logic [SWAPS*14-1:0] swap_loc2
 );
 
@@ -335,6 +337,15 @@ module bslc_sdat_chk #(
     $error("%m: queue op read a location with a pending destination write");
   end
 
+  // Control sends the writes merged into an entry ahead of its source read.
+  a_swap_wr_first :
+  assert property (@(posedge clk) disable iff (chk_active !== 1'b1)
+      swap_wr_issue |-> !swap_armed[swap_wr_idx])
+  else begin
+    failures++;
+    $error("%m: swap write for entry %0d after its source read", swap_wr_idx);
+  end
+
   c_dest_write :
   cover property (@(posedge clk) disable iff (chk_active !== 1'b1) dest_issue);
 
@@ -399,18 +410,18 @@ bind bslc_sdat bslc_sdat_chk #(
     .issue_loc(s0_op[BSLC_DQ_LOC_LSB+:14]),
     .squash(squash),
     .stage_writer({
-      s3_valid_q && s3_op_q[PW_WLOC] && !s3_op_q[PW_DEST],
-      s2_valid_q && s2_op_q[PW_WLOC] && !s2_op_q[PW_DEST],
-      s1_valid_q && s1_op_q[PW_WLOC] && !s1_op_q[PW_DEST]
+      s3_valid_q && s3_op_q[PW_WLOC], s2_valid_q && s2_op_q[PW_WLOC], s1_valid_q && s1_op_q[PW_WLOC]
     }),
     .stage_loc({s3_loc, s2_op_q[BSLC_DQ_LOC_LSB+:14], s1_op_q[BSLC_DQ_LOC_LSB+:14]}),
     .retire_no_write(live3 && s3_op_q[PW_WLOC] && !we3),
-    .dest_issue(dest_issue),
-    .dest_idx(dest_idx),
-    .dest_land(ram_write && write_tag[SWAP_W]),
-    .dest_land_idx(write_tag[SWAP_W-1:0]),
+    .dest_issue(u_swap.load),
+    .dest_idx(u_swap.cand_idx_q),
+    .dest_land(dest_write),
+    .dest_land_idx(u_swap.coded_idx_q),
     .reloc_done(sdat_reloc_done),
     .reloc_done_idx(sdat_reloc_done_idx),
     .swap_armed(u_swap.armed_q),
+    .swap_wr_issue(dq_issue && hd_swap_wr),
+    .swap_wr_idx(dq_head[BSLC_DQ_TRK_LSB+:SWAP_W]),
     .swap_loc2(u_swap.loc2_q)
 );

@@ -266,6 +266,19 @@ module tb_sdat;
   bit [1:0] id_resp[512];
   bit id_check[512];
 
+  // RELOCATION STATE
+  // An entry is busy from the capture of its line until its release. The
+  // destination location is locked against victims from the source read on,
+  // as the tracker's destination lock is.
+  bit sw_busy[16];
+  bit sw_sent[16];  // source read enqueued
+  int sw_line[16];
+  int sw_dest[16];
+  bit [63:0] sw_written[16];
+  longint released_at[16];
+  bit [7:0] dbl_words[LOCS];  // double errors injected at a location
+  int n_released;
+
   int exp_poison[bit [31:0]];
   int dop_credits = DOP_DEPTH;
   int wd_credits = WD_LINES;
@@ -353,6 +366,17 @@ module tb_sdat;
         release_fail = sdat_mshr_done_resp != OKAY;
       end
     end
+    if (sdat_reloc_done) begin
+      int t = sdat_reloc_done_idx;
+      n_released++;
+      if (!sw_busy[t] || !sw_sent[t]) fail($sformatf("release of idle swap entry %0d", t));
+      else begin
+        sw_busy[t] = 0;
+        sw_sent[t] = 0;
+        loc_mshr[sw_dest[t]] = 0;
+        released_at[t] = cyc;
+      end
+    end
     if (sdat_poison_add) begin
       n_poison++;
       if (!exp_poison.exists(sdat_poison_tag) || exp_poison[sdat_poison_tag] == 0)
@@ -372,7 +396,10 @@ module tb_sdat;
       last_ev_loc  = ev_ecc_loc;
       last_ev_line = ev_ecc_line;
     end
-    if (u_dut.u_data_ram0.en && u_dut.u_data_ram0.we) flipped[u_dut.u_data_ram0.addr] = 0;
+    if (u_dut.u_data_ram0.en && u_dut.u_data_ram0.we) begin
+      flipped[u_dut.u_data_ram0.addr]   = 0;
+      dbl_words[u_dut.u_data_ram0.addr] = 0;
+    end
     if (ev_ecc_refetch && !(ev_ecc_valid && ev_ecc_uncorr)) fail("refetch flag without its event");
     if (ev_ecc_valid && ev_ecc_refetch) n_refetch_ev++;
     if (ev_refetch_err) n_refetch_err++;
@@ -677,6 +704,12 @@ module tb_sdat;
     else u_dut.u_data_ram1.mem[loc][pos] = ~u_dut.u_data_ram1.mem[loc][pos];
   endtask
 
+  task automatic flip_double(int loc, int word);
+    flip(loc, word, $urandom_range(35));
+    flip(loc, word, 36 + $urandom_range(35));
+    dbl_words[loc][word] = 1;
+  endtask
+
   function automatic bit [575:0] stored(int loc);
     return {u_dut.u_data_ram1.mem[loc], u_dut.u_data_ram0.mem[loc]};
   endfunction
@@ -686,6 +719,7 @@ module tb_sdat;
     for (int i = 0; i < 512; i++) if (id_busy[i]) return 1;
     for (int m = 0; m < MSHRS; m++) if (m_busy[m]) return 1;
     if (sdat_wbt_valid != 0) return 1;
+    for (int t = 0; t < 16; t++) if (sw_busy[t]) return 1;
     if (dop_credits != DOP_DEPTH || wd_credits != WD_LINES || wbt_credits != WBTS - 1) return 1;
     return !u_mem.idle();
   endfunction
@@ -745,9 +779,26 @@ module tb_sdat;
   endfunction
 
   // RANDOM TRAFFIC
+  int reloc_pct = 0;
+
+  // One move of a random resident line to a random location, with writes
+  // merged before its source read
+  task automatic random_move();
+    int t = -1, l, dest;
+    for (int k = 0; k < 16; k++) if (!sw_busy[k] && t < 0) t = k;
+    l = $urandom_range(NLINES - 1);
+    if (t < 0 || where[l] < 0 || line_locked(l) || loc_mshr[where[l]]) return;
+    dest = pick_loc();
+    if (dest < 0 || dest == where[l]) return;
+    capture(t, l);
+    repeat ($urandom_range(2)) swap_write(t, rand_line(), rand_mask(), OKAY);
+    move(t, dest);
+  endtask
+
   task automatic random_traffic(int ops, int fill_err_pct, int wb_err_pct, int sbe_pct,
                                 int dbe_pct);
     for (int n = 0; n < ops; n++) begin
+      if ($urandom_range(99) < reloc_pct) random_move();
       int l = $urandom_range(NLINES - 1);
       int r = $urandom_range(99);
       bit alloc = $urandom_range(99) < 85;
@@ -777,8 +828,7 @@ module tb_sdat;
         int loc = loc_map[$urandom_range(loc_pool-1)];
         int word = $urandom_range(7);
         if (loc_valid[loc] && !loc_dirty[loc] && !loc_mshr[loc] && !flipped[loc]) begin
-          flip(loc, word, $urandom_range(35));
-          flip(loc, word, 36 + $urandom_range(35));
+          flip_double(loc, word);
           flipped[loc] = 1;
         end
       end
@@ -1066,6 +1116,18 @@ module tb_sdat;
   // cycle. The corrected victim must never land on top of the new line. The
   // same order must hold when a clean line with a double error is refetched
   // while a younger write to its location is already in the pipeline.
+  // PIPELINE EVENTS THAT THE RELOCATION TESTS MUST REACH
+  int n_to_swap, n_dest_wait_rd, n_dest_wait_wr, n_dest_issue;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (u_dut.dq_issue && u_dut.hd_to_swap) n_to_swap++;
+      if (u_dut.dq_head_valid && u_dut.hd_dest_wait && u_dut.hd_ramrd) n_dest_wait_rd++;
+      if (u_dut.dq_head_valid && u_dut.hd_dest_wait && !u_dut.hd_ramrd) n_dest_wait_wr++;
+      if (u_dut.dest_write) n_dest_issue++;
+    end
+  end
+
   int watch_loc = -1;
   longint watch_rd[$];
   longint watch_wr[$];
@@ -1136,6 +1198,340 @@ module tb_sdat;
       wb_order_case(4, 5, 6, mode, 1);
       if (where[0] >= 0 || where[4] >= 0) fail("replaced line still mapped");
     end
+  endtask
+
+  // RELOCATION DRIVERS
+  // These play the part of the relocation engine in slice control: capture,
+  // writes merged while the line is locked, the destination commit with its
+  // source read, and the release.
+  function automatic bit [7:0] full_words(bit [63:0] mask);
+    bit [7:0] f;
+    for (int w = 0; w < 8; w++) f[w] = &mask[8*w+:8];
+    return f;
+  endfunction
+
+  task automatic capture(int t, int l);
+    while (sw_busy[t]) cycle();
+    while (line_locked(l) || where[l] < 0) cycle();
+    sw_busy[t]    = 1;
+    sw_sent[t]    = 0;
+    sw_line[t]    = l;
+    sw_written[t] = 0;
+    line_mshr[l]  = 1;
+    loc_mshr[where[l]] = 1;
+  endtask
+
+  // A write to a captured line, merged into its swap entry
+  task automatic swap_write(int t, bit [511:0] data, bit [63:0] mask, bit [1:0] resp);
+    int slot, id;
+    int l = sw_line[t];
+    wait_res(1, 1, 0, 0);
+    stage_write(data, mask, slot);
+    id = take_id(0, 0, resp, 0);
+    drive_dop(SWAP_WR, 0, slot, id, 0, line_tag[l], 0, OKAY);
+    sctl_dop_trk = t;
+    if (!sw_sent[t]) begin
+      golden[l] = merge(golden[l], data, mask);
+      sw_written[t] |= mask;
+    end else begin
+      for (int w = 0; w < 8; w++) begin
+        if (gpoison[l][w] && mask[8*w+:8] != 8'hFF) mask[8*w+:8] = 8'h00;
+        if (mask[8*w+:8] == 8'hFF) gpoison[l][w] = 0;
+      end
+      golden[l] = merge(golden[l], data, mask);
+    end
+    cycle();
+  endtask
+
+  // The destination commit. A dirty victim at the destination is read out
+  // first, as the commit of a destination pass enqueues it.
+  task automatic drive_move(int t, int dest);
+    int l = sw_line[t];
+    int src = where[l];
+    bit dirty = loc_dirty[src] || sw_written[t] != 0;
+    drive_dop(SWAP_RD, src, 0, 0, 0, line_tag[l], dirty, OKAY);
+    sctl_dop_trk  = t;
+    sctl_dop_loc2 = dest;
+    if (dirty) gpoison[l] = (gpoison[l] | dbl_words[src]) & ~full_words(sw_written[t]);
+    sw_sent[t]      = 1;
+    sw_dest[t]      = dest;
+    loc_valid[src]  = 0;
+    loc_mshr[src]   = 0;
+    loc_valid[dest] = 1;
+    loc_line[dest]  = l;
+    loc_dirty[dest] = dirty;
+    loc_mshr[dest]  = 1;
+    flipped[dest]   = 0;
+    where[l]        = dest;
+    line_mshr[l]    = 0;
+  endtask
+
+  task automatic move(int t, int dest);
+    wait_res(2, 0, 1, 0);
+    if (loc_valid[dest]) begin
+      drive_victim(dest, 0);
+      if (sctl_dop_valid) cycle();
+    end
+    drive_move(t, dest);
+    cycle();
+  endtask
+
+  task automatic wait_release(int t);
+    int n = 0;
+    while (sw_busy[t]) begin
+      cycle();
+      if (++n > 5000) begin
+        fail($sformatf("swap entry %0d was not released", t));
+        return;
+      end
+    end
+  endtask
+
+  // A line taken through a whole move, with writes merged before the source
+  // read and ops on the destination right behind it
+  task automatic relocate(int t, int l, int dest, int pre_writes, int post_ops);
+    capture(t, l);
+    for (int k = 0; k < pre_writes; k++) swap_write(t, rand_line(), rand_mask(), OKAY);
+    move(t, dest);
+    for (int k = 0; k < post_ops; k++) begin
+      case ($urandom_range(3))
+        0: op_read(l, 1, 0);
+        1: op_write(l, rand_line(), '1, 1, 0);
+        default: op_write(l, rand_line(), rand_mask(), 1, 0);
+      endcase
+    end
+  endtask
+
+  // DIRECTED RELOCATION CASES
+  // Writes before and after the source read, reads and writes of the
+  // destination while its write is pending, and reuse of the source
+  task automatic test_swap();
+    int src, dest;
+    for (int k = 0; k < 8; k++) make_resident(k, 100 + k, k % 2);
+    for (int k = 0; k < 8; k++) begin
+      relocate(k, k, 200 + k, k % 4, k / 2);
+      if (k % 3 == 0) wait_release(k);
+    end
+    drain();
+    for (int k = 0; k < 8; k++) op_read(k, 1, 0);
+    drain();
+
+    // a second move of the same lines, back to the old locations, with
+    // full-line writes to the source location right after each move
+    for (int k = 0; k < 8; k++) begin
+      src = where[k];
+      relocate(8 + k, k, 100 + k, 1, 1);
+      force_loc = src;
+      op_write(20 + k, rand_line(), '1, 1, 0);
+      force_loc = -1;
+    end
+    drain();
+
+    // a read of the destination issued in the cycle after the source read
+    // waits for the destination write and sees every merged write
+    make_resident(30, 300, 1);
+    capture(3, 30);
+    swap_write(3, rand_line(), 64'h0000_0000_FFFF_0000, OKAY);
+    move(3, 301);
+    op_read(30, 1, 0);
+    op_write(30, rand_line(), 64'h00FF_0000_0000_0000, 1, 0);
+    op_read(30, 1, 0);
+    drain();
+    if (released_at[3] == 0) fail("swap entry 3 never released");
+
+    // partial and full writes to the destination while its source read is
+    // in flight and after it, then a read
+    make_resident(31, 302, 0);
+    capture(5, 31);
+    move(5, 303);
+    op_write(31, rand_line(), 64'h0000_FFFF_0000_00FF, 1, 0);
+    op_write(31, rand_line(), '1, 1, 0);
+    op_write(31, rand_line(), 64'hF000_0000_0000_000F, 1, 0);
+    op_read(31, 1, 0);
+    drain();
+    $display("merged at the head %0d, reads held %0d, writes held %0d, destination writes %0d",
+             n_to_swap, n_dest_wait_rd, n_dest_wait_wr, n_dest_issue);
+    if (n_to_swap == 0 || n_dest_wait_rd == 0 || n_dest_wait_wr == 0)
+      fail("a head op never met a pending destination");
+    if (n_dest_issue != n_released) fail("destination writes and releases differ");
+  endtask
+
+  // Errors found by the source read of a line in motion
+  task automatic test_swap_errors();
+    int refetch_before = u_mem.refetch_count;
+    int corr_before = ev_corr;
+    int unc_before = ev_uncorr;
+
+    // single-bit errors in a clean and a dirty line are corrected and logged
+    make_resident(40, 400, 0);
+    make_resident(41, 401, 1);
+    flip(400, 2, 11);
+    flip(401, 7, 70);
+    relocate(0, 40, 410, 0, 0);
+    relocate(1, 41, 411, 1, 0);
+    drain();
+    if (ev_corr != corr_before + 2)
+      fail($sformatf("%0d corrected events, expected 2", ev_corr - corr_before));
+    op_read(40, 1, 0);
+    op_read(41, 1, 0);
+    drain();
+
+    // double errors in a dirty line travel as poison, a merge that covers a
+    // word whole clears it, and a partial write into a poisoned word fails
+    make_resident(42, 402, 1);
+    flip_double(402, 1);
+    flip_double(402, 4);
+    flip_double(402, 6);
+    capture(2, 42);
+    swap_write(2, rand_line(), 64'h00FF_0000_0000_0000, OKAY);
+    swap_write(2, rand_line(), 64'h0000_0000_000F_0000, OKAY);
+    move(2, 412);
+    if (gpoison[42] != 8'h12) fail($sformatf("reference poison %h, expected 12", gpoison[42]));
+    op_write(42, rand_line(), 64'h0000_0000_0000_FF00, 1, 0);
+    op_write(42, rand_line(), 64'h0000_000F_0000_0000, 1, 0);
+    op_read(42, 1, 0);
+    drain();
+    if (ev_uncorr == unc_before) fail("double errors in motion not logged");
+    op_read(42, 1, 0);
+    op_write(42, rand_line(), 64'h0000_00FF_0000_0000, 1, 0);
+    op_read(42, 1, 0);
+    drain();
+
+    // a double error in a clean line is refetched into the swap entry
+    make_resident(43, 403, 0);
+    flip_double(403, 5);
+    relocate(3, 43, 413, 0, 2);
+    drain();
+    if (u_mem.refetch_count != refetch_before + 1) fail("clean line in motion was not refetched");
+    op_read(43, 1, 0);
+    drain();
+
+    // a refetch with ops behind the source read on the destination
+    make_resident(44, 404, 0);
+    make_resident(45, 405, 1);
+    flip_double(404, 0);
+    capture(4, 44);
+    capture(5, 45);
+    move(4, 414);
+    move(5, 415);
+    op_write(44, rand_line(), 64'hFFFF_0000_0000_0000, 1, 0);
+    op_read(45, 1, 0);
+    op_read(44, 1, 0);
+    drain();
+    if (u_mem.refetch_count != refetch_before + 2) fail("second clean refetch missing");
+
+    // a failed refetch leaves the word uncorrectable at the destination
+    make_resident(46, 406, 0);
+    flip_double(406, 3);
+    u_mem.fail_rd[la_of(line_tag[46])] = 1;
+    relocate(6, 46, 416, 0, 0);
+    drain();
+    if (n_refetch_err == 0) fail("failed refetch in motion not reported");
+    if (stored(416)[256+8*3+:8] == 8'h00 && stored(416)[192+:64] == 64'd0)
+      fail("poison pattern not written at the destination");
+    refetch_before = u_mem.refetch_count;
+    op_read(46, 1, 0);
+    drain();
+    if (u_mem.refetch_count != refetch_before + 1) fail("poisoned clean line was not refetched");
+  endtask
+
+  // Destination writes under a full queue. First the head is blocked by
+  // response backpressure behind the source reads, then the head can issue
+  // every cycle, then fills stream in beside it.
+  task automatic test_swap_priority();
+    int rsp0;
+    for (int k = 0; k < 4; k++) make_resident(50 + k, 500 + k, 1);
+    for (int k = 0; k < 4; k++) make_resident(55 + k, 505 + k, 0);
+    for (int k = 0; k < 4; k++) capture(k, 50 + k);
+    rsp_ready_pct = 0;
+    for (int k = 0; k < 4; k++) op_read(55 + k, 1, 0);
+    for (int k = 0; k < 4; k++) move(k, 510 + k);
+    while (dop_credits > 0) op_read(55 + dop_credits % 4, 1, 0);
+    idle(40);
+    for (int k = 0; k < 4; k++)
+    if (sw_busy[k]) fail($sformatf("swap entry %0d waits behind a blocked queue", k));
+    rsp_ready_pct = 100;
+    drain();
+
+    for (int k = 0; k < 4; k++) capture(4 + k, 50 + k);
+    for (int k = 0; k < 4; k++) move(4 + k, 520 + k);
+    rsp0 = n_rsp;
+    for (int k = 0; k < 28; k++) op_read(55 + k % 4, 1, 0);
+    for (int k = 0; k < 4; k++)
+    if (sw_busy[4 + k]) fail($sformatf("swap entry %0d waits behind queued reads", 4 + k));
+    if (n_rsp - rsp0 >= 28) fail("queued reads finished before the swap entries were checked");
+    drain();
+
+    u_mem.lat_min = 1;
+    u_mem.lat_max = 3;
+    for (int k = 0; k < 4; k++) capture(8 + k, 50 + k);
+    for (int k = 0; k < 4; k++) move(8 + k, 530 + k);
+    for (int k = 0; k < 16; k++) op_read(60 + k, 1, 0);
+    for (int k = 0; k < 4; k++) wait_release(8 + k);
+    drain();
+    u_mem.lat_min = 4;
+    u_mem.lat_max = 60;
+  endtask
+
+  // THROUGHPUT WITH RELOCATION
+  // Read hits over 32 lines, offered one per cycle or one per two cycles,
+  // with one row of 16 moves per 64 reads when relocation is on. A row's
+  // source reads are spread over the row's reads, and the lines move between
+  // two groups of 16 locations.
+  task automatic reloc_stream(int reads, int gap, bit reloc, output real rate, output real ops_rate);
+    int issued = 0, moved = 0, row_moves = 0, group = 0;
+    int rsp0 = n_rsp, dest0 = n_dest_issue, ret0 = n_retired;
+    longint c0;
+    for (int k = 0; k < 32; k++) if (!loc_valid[k]) make_resident(k, k, 1);
+    for (int k = 0; k < 16; k++) if (where[64+k] < 0) make_resident(64 + k, 600 + k, k % 2);
+    drain();
+    c0 = cyc;
+    while (issued < reads) begin
+      bit slot = (cyc - c0) % gap == 0;
+      if (reloc && issued % 64 == 0 && row_moves == 16) row_moves = 0;
+      if (reloc && row_moves < 16 && issued >= 4 * row_moves + 64 * (issued / 64) &&
+          dop_credits > 0 && !sw_busy[row_moves] && !(slot && issued % 4 != 0)) begin
+        int t = row_moves;
+        int l = 64 + t;
+        sw_busy[t]    = 1;
+        sw_line[t]    = l;
+        sw_written[t] = 0;
+        drive_move(t, (where[l] < 700 ? 700 : 600) + t);
+        row_moves++;
+        moved++;
+      end else if (slot && dop_credits > 0 && free_id() >= 0) begin
+        int loc = issued % 32;
+        int l = loc_line[loc];
+        int id = take_id(1, golden[l], OKAY, 1);
+        drive_dop(RD_HIT, loc, 0, id, 0, line_tag[l], 1, OKAY);
+        issued++;
+      end
+      cycle();
+    end
+    while (n_rsp - rsp0 < reads) cycle();
+    rate = real'(n_rsp - rsp0) / real'(cyc - c0);
+    ops_rate = real'(n_retired - ret0 + n_dest_issue - dest0) / real'(cyc - c0);
+    drain();
+    if (moved != 0 && n_dest_issue - dest0 != moved)
+      fail($sformatf("%0d moves but %0d destination writes", moved, n_dest_issue - dest0));
+  endtask
+
+  task automatic test_reloc_perf();
+    real base_half, reloc_half, base_full, reloc_full, ops_base, ops_half, ops_full, ops_full0;
+    reloc_stream(2048, 2, 0, base_half, ops_base);
+    reloc_stream(2048, 2, 1, reloc_half, ops_half);
+    reloc_stream(2048, 1, 0, base_full, ops_full0);
+    reloc_stream(2048, 1, 1, reloc_full, ops_full);
+    $display("FIGURE sdat_reloc_rd_hit_half_rate_off %0.3f", base_half);
+    $display("FIGURE sdat_reloc_rd_hit_half_rate_on %0.3f", reloc_half);
+    $display("FIGURE sdat_reloc_rd_hit_full_rate_off %0.3f", base_full);
+    $display("FIGURE sdat_reloc_rd_hit_full_rate_on %0.3f", reloc_full);
+    $display("FIGURE sdat_reloc_ops_per_cycle_full_rate_on %0.3f", ops_full);
+    // The port peak is half a line per cycle per slice, and three points of
+    // it are 0.015 lines per cycle.
+    if (reloc_half < base_half - 0.015)
+      fail($sformatf("relocation costs %0.3f lines per cycle at the port peak", base_half - reloc_half));
+    if (ops_full < 0.95) fail("data pipeline idles under relocation at full load");
   endtask
 
   // RESET UNDER TRAFFIC
@@ -1301,6 +1697,18 @@ module tb_sdat;
     if (rready !== 1'b1 || bready !== 1'b1) fail("RREADY or BREADY low after reset");
     case (test_name)
       "sdat_random": random_traffic(ops, 0, 0, 0, 0);
+      "sdat_reloc_random": begin
+        reloc_pct = 20;
+        random_traffic(ops, 0, 0, 0, 0);
+      end
+      "sdat_reloc_random_err": begin
+        reloc_pct = 15;
+        u_mem.ar_ready_pct = 40;
+        u_mem.aw_ready_pct = 40;
+        u_mem.w_ready_pct = 40;
+        rsp_ready_pct = 60;
+        random_traffic(ops, 5, 5, 5, 2);
+      end
       "sdat_random_err": begin
         u_mem.ar_ready_pct = 40;
         u_mem.aw_ready_pct = 40;
@@ -1325,6 +1733,10 @@ module tb_sdat;
       "sdat_errout_busy": test_errout_busy();
       "sdat_perf": test_perf();
       "sdat_wb_order": test_wb_order();
+      "sdat_swap": test_swap();
+      "sdat_swap_errors": test_swap_errors();
+      "sdat_swap_priority": test_swap_priority();
+      "sdat_reloc_perf": test_reloc_perf();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_check();

@@ -134,8 +134,7 @@ module bslc_sdat #(
 
   // PIPE OP WORD
   // A queue entry with its source and the resources it uses. A swap op
-  // updates a swap entry instead of the array, and a destination op writes
-  // a swap entry to its destination location.
+  // updates a swap entry instead of the array.
   localparam PW_FWD = BSLC_DQ_W;
   localparam PW_MERGE = BSLC_DQ_W + 1;
   localparam PW_FILL = BSLC_DQ_W + 2;
@@ -148,8 +147,7 @@ module bslc_sdat #(
   localparam PW_WDB = BSLC_DQ_W + 9;
   localparam PW_DOP = BSLC_DQ_W + 10;
   localparam PW_SWAP = BSLC_DQ_W + 11;
-  localparam PW_DEST = BSLC_DQ_W + 12;
-  localparam PW_W = BSLC_DQ_W + 13;
+  localparam PW_W = BSLC_DQ_W + 12;
 
   integer i;
 
@@ -401,7 +399,6 @@ module bslc_sdat #(
   reg [7:0] s3_single_q;
   reg [7:0] s3_double_q;
   reg [7:0] s3_syndrome_q;
-  reg [7:0] s3_dest_poison_q;
   reg s3_beat_q;
 
   wire [13:0] s1_loc = s1_op_q[BSLC_DQ_LOC_LSB+:14];
@@ -483,17 +480,16 @@ module bslc_sdat #(
 
   // PENDING DESTINATIONS
   // A write to a destination whose source read is done goes into the swap
-  // entry, and it waits while that read is in flight. After the destination
-  // write has issued, a write follows it in the pipeline as usual. Any other
-  // op that reads the location waits until the destination write has landed.
+  // entry until the line is taken for its destination write. Any other op on
+  // the location waits until the destination write has landed. The
+  // destination write lands at once, so a later write is ordered as usual.
   wire hd_dest;
-  wire hd_dest_src_done;
-  wire hd_dest_sent;
+  wire hd_dest_open;
   wire [SWAP_W-1:0] hd_dest_idx;
-  wire hd_to_swap = (hd_full || hd_merge) && hd_dest && hd_dest_src_done && !hd_dest_sent;
+  wire hd_to_swap = (hd_full || hd_merge) && hd_dest_open;
   wire hd_ramrd = (hd_rd || hd_merge || hd_victim || hd_swap_rd) && !hd_to_swap;
   wire hd_wloc = (hd_full || hd_merge) && !hd_to_swap;
-  wire hd_dest_wait = hd_dest && (hd_ramrd || (hd_full && !hd_dest_src_done));
+  wire hd_dest_wait = hd_dest && !hd_to_swap && (hd_ramrd || hd_full);
 
   // SAME-LOCATION INTERLOCK
   // A correction write-back is known only from stage 4 on. The younger reads
@@ -510,35 +506,51 @@ module bslc_sdat #(
   // The head reads the array and its write-data slot whenever its location is
   // free, before the issue decision. The enables therefore come from flops and
   // short compares, and a read whose op does not issue is simply dropped.
+  // After a dropped read the write queue gets the port, so a head that waits
+  // for a response slot cannot keep queued writes from landing. A destination
+  // write takes the port ahead of the head, because its swap entry is
+  // released only when it lands.
   wire hold = s3_refetch_q || rf_busy;
-  wire ram_read = dq_head_valid && hd_ramrd && !hold && !port_full && !lock_any && !hd_dest;
+  wire wq_queued;
+  reg read_dropped_q;
+  wire dest_write;
+  wire ram_read = dq_head_valid && hd_ramrd && !hold && !port_full && !lock_any && !hd_dest &&
+                  !(read_dropped_q && wq_queued) && !dest_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_dropped_q <= 1'b0;
+    else read_dropped_q <= ram_read && !dq_issue;
+  end
 
   assign wdb_rd_en   = dq_head_valid && hd_wdb;
   assign wdb_rd_slot = dq_head[BSLC_DQ_WSLOT_LSB+:5];
 
   // ISSUE SELECT
-  // The refetch write goes first. A fill and a destination write both go
-  // ahead of the queue head and take turns when both are ready.
-  wire dest_valid;
-  wire [SWAP_W-1:0] dest_idx;
-  wire [13:0] dest_loc;
+  // The refetch write goes first, and a fill goes ahead of the queue head.
   wire cand_eo = cand_resp[1] && cand_merge;
   wire       fill_ok = cand_valid && (!cand_fwd || rsp_room) &&
                        (!cand_eo || (wbe_room && !eo_busy && !eo_in_pipe));
   wire dop_ok = dq_head_valid && (!hd_ramrd || ram_read) && !hd_dest_wait &&
                 (!hd_rsp || rsp_room) && (!hd_wbe || wbe_room) && (!hd_ack || !ack_block);
-  reg dest_turn_q;
-  wire fill_go = !hold && fill_ok;
-  wire dest_go = dest_valid && !refill_issue && !s3_refetch_q;
-  wire dest_issue = dest_go && (!fill_go || dest_turn_q);
 
-  assign fill_issue = fill_go && !dest_issue;
-  assign dq_issue   = !hold && !fill_go && !dest_issue && dop_ok;
+  assign fill_issue = !hold && fill_ok;
+  assign dq_issue   = !hold && !fill_ok && dop_ok;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) dest_turn_q <= 1'b0;
-    else if (fill_go && dest_go) dest_turn_q <= !dest_issue;
-  end
+  // DESTINATION WRITE
+  // The coded line of a finished swap entry is written straight to the array
+  // port, beside whatever op issues and ahead of the head's read. It waits
+  // while an older write to its location is still in the pipeline or the
+  // write queue, and while the write queue must drain.
+  wire dest_valid;
+  wire [13:0] dest_loc;
+  wire [287:0] dest_col0;
+  wire [287:0] dest_col1;
+  wire wq_dest_match;
+  wire dest_older = (s1_valid_q && s1_op_q[PW_WLOC] && s1_loc == dest_loc) ||
+                    (s2_valid_q && s2_op_q[PW_WLOC] && s2_loc == dest_loc) ||
+                    (s3_valid_q && s3_op_q[PW_WLOC] && s3_loc == dest_loc) || wq_dest_match;
+
+  assign dest_write = dest_valid && !port_full && !dest_older;
 
   // STAGE 0 OP
   wire [BSLC_DQ_W-1:0] fill_entry;
@@ -567,19 +579,6 @@ module bslc_sdat #(
   assign refill_entry[BSLC_DQ_TRK_LSB+:6]   = 6'd0;
   assign refill_entry[BSLC_DQ_WRITE_BIT]    = 1'b0;
 
-  wire [BSLC_DQ_W-1:0] dest_entry;
-  assign dest_entry[BSLC_DQ_KIND_LSB+:4]  = 4'd0;
-  assign dest_entry[BSLC_DQ_LOC_LSB+:14]  = dest_loc;
-  assign dest_entry[BSLC_DQ_WSLOT_LSB+:5] = 5'd0;
-  assign dest_entry[BSLC_DQ_PORT_LSB+:2]  = 2'd0;
-  assign dest_entry[BSLC_DQ_TOKEN_LSB+:7] = 7'd0;
-  assign dest_entry[BSLC_DQ_MSHR_LSB+:6]  = 6'd0;
-  assign dest_entry[BSLC_DQ_TAG_LSB+:32]  = 32'd0;
-  assign dest_entry[BSLC_DQ_DIRTY_BIT]    = 1'b0;
-  assign dest_entry[BSLC_DQ_RESP_LSB+:2]  = 2'd0;
-  assign dest_entry[BSLC_DQ_TRK_LSB+:6]   = {2'd0, dest_idx};
-  assign dest_entry[BSLC_DQ_WRITE_BIT]    = 1'b0;
-
   reg [BSLC_DQ_W-1:0] dop_entry;
   always @(*) begin
     dop_entry = dq_head;
@@ -593,10 +592,6 @@ module bslc_sdat #(
     if (refill_issue) begin
       s0_op[BSLC_DQ_W-1:0] = refill_entry;
       s0_op[PW_REFILL]     = 1'b1;
-      s0_op[PW_WLOC]       = 1'b1;
-    end else if (dest_issue) begin
-      s0_op[BSLC_DQ_W-1:0] = dest_entry;
-      s0_op[PW_DEST]       = 1'b1;
       s0_op[PW_WLOC]       = 1'b1;
     end else if (fill_issue) begin
       s0_op[BSLC_DQ_W-1:0] = fill_entry;
@@ -619,13 +614,12 @@ module bslc_sdat #(
     end
   end
 
-  wire s0_valid = refill_issue || dest_issue || fill_issue || dq_issue;
+  wire s0_valid = refill_issue || fill_issue || dq_issue;
 
   // SQUASH ON A CLEAN UNCORRECTABLE LINE
   // The op stays in the queue and the younger ops behind it are dropped before
   // they have any effect. The queue rewinds to it and it runs again once the
   // refetched line is in place, so later ops on the line keep their order.
-  // Destination writes do not depend on queue order and run on.
   assign squash             = s3_valid_q && s3_refetch_q;
   assign dq_rewind          = squash;
   assign fill_cancel_a      = squash && s1_valid_q && s1_op_q[PW_FILL];
@@ -642,7 +636,7 @@ module bslc_sdat #(
       s2_op_q    <= {PW_W{1'b0}};
     end else begin
       s1_valid_q <= s0_valid && !squash;
-      s2_valid_q <= s1_valid_q && (!squash || s1_op_q[PW_DEST]);
+      s2_valid_q <= s1_valid_q && !squash;
       s1_op_q    <= s0_op;
       s2_op_q    <= s1_op_q;
     end
@@ -654,12 +648,15 @@ module bslc_sdat #(
   wire [    287:0] s3_col0;
   wire [    287:0] s3_col1;
   wire             we3;
-  wire             ram_write;
+  wire             wq_write;
   wire [     13:0] write_loc;
   wire [    287:0] write_col0;
   wire [    287:0] write_col1;
-  wire [SWAP_W:0]  write_tag;
-  wire [LOC_W-1:0] ram_addr = ram_write ? write_loc[LOC_W-1:0] : hd_loc[LOC_W-1:0];
+  wire             ram_write = wq_write || dest_write;
+  wire [     13:0] ram_loc = dest_write ? dest_loc : wq_write ? write_loc : hd_loc;
+  wire [LOC_W-1:0] ram_addr = ram_loc[LOC_W-1:0];
+  wire [    287:0] ram_col0 = dest_write ? dest_col0 : write_col0;
+  wire [    287:0] ram_col1 = dest_write ? dest_col1 : write_col1;
 
   bslc_ram_1rw #(
       .WIDTH(BSLC_DATA_COL_W),
@@ -669,7 +666,7 @@ module bslc_sdat #(
       .en   (ram_write || ram_read),
       .we   (ram_write),
       .addr (ram_addr),
-      .wdata(write_col0),
+      .wdata(ram_col0),
       .rdata(ram0_rdata)
   );
 
@@ -681,7 +678,7 @@ module bslc_sdat #(
       .en   (ram_write || ram_read),
       .we   (ram_write),
       .addr (ram_addr),
-      .wdata(write_col1),
+      .wdata(ram_col1),
       .rdata(ram1_rdata)
   );
 
@@ -705,12 +702,9 @@ module bslc_sdat #(
   wire [7:0] s2_double = s2_ramrd ? s2_double_raw : 8'd0;
   wire [3:0] s2_kind = s2_op_q[BSLC_DQ_KIND_LSB+:4];
   wire s2_fill = s2_op_q[PW_FILL];
-  wire s2_dest = s2_op_q[PW_DEST];
   wire         s2_refetch = s2_valid_q && s2_ramrd && !s2_op_q[BSLC_DQ_DIRTY_BIT] &&
                             (s2_kind == BSLC_DOP_RD_HIT || s2_kind == BSLC_DOP_WR_MERGE ||
                              s2_kind == BSLC_DOP_SWAP_RD) && |s2_double;
-  wire [511:0] swap_rd_data;
-  wire [  7:0] swap_rd_poison;
 
   // The reported word is the lowest failing one, uncorrectable first, and
   // words 4 to 7 sit in beat 1.
@@ -733,7 +727,6 @@ module bslc_sdat #(
     else if (s2_fill) s2_old = fill_rd_line;
     else s2_old = s2_corr;
     if (s2_fill) s2_new = s2_op_q[PW_MERGE] ? fill_rd_merge : {64'd0, fill_rd_merge[511:0]};
-    else if (s2_dest) s2_new = {64'hFFFF_FFFF_FFFF_FFFF, swap_rd_data};
     else if (s2_kind == BSLC_DOP_WR_FULL && s2_op_q[PW_DOP])
       s2_new = {64'hFFFF_FFFF_FFFF_FFFF, wdb_rd_line[511:0]};
     else if (s2_op_q[PW_WDB]) s2_new = wdb_rd_line;
@@ -760,17 +753,15 @@ module bslc_sdat #(
       s3_single_q      <= 8'd0;
       s3_double_q      <= 8'd0;
       s3_syndrome_q    <= 8'd0;
-      s3_dest_poison_q <= 8'd0;
       s3_beat_q        <= 1'b0;
     end else begin
-      s3_valid_q       <= s2_valid_q && (!squash || s2_dest);
+      s3_valid_q       <= s2_valid_q && !squash;
       s3_op_q          <= s2_op_out;
       s3_install_q     <= s2_fill && fill_rd_record[BSLC_FR_INSTALL_BIT];
       s3_refetch_q     <= s2_refetch && !squash;
       s3_single_q      <= s2_single;
       s3_double_q      <= s2_double;
       s3_syndrome_q    <= s2_syndrome;
-      s3_dest_poison_q <= s2_dest ? swap_rd_poison : 8'd0;
       s3_beat_q        <= s2_beat;
     end
   end
@@ -784,7 +775,6 @@ module bslc_sdat #(
   wire [  3:0] s3_kind = s3_op_q[BSLC_DQ_KIND_LSB+:4];
   wire         s3_dop = s3_op_q[PW_DOP];
   wire         s3_swap = s3_op_q[PW_SWAP];
-  wire         s3_dest = s3_op_q[PW_DEST];
   wire         s3_fill = s3_op_q[PW_FILL];
   wire         s3_refill = s3_op_q[PW_REFILL];
   wire         live3 = s3_valid_q && !s3_refetch_q;
@@ -820,11 +810,10 @@ module bslc_sdat #(
 
   wire s3_rmw_bad = |(s3_double_q & s3_word_any & ~s3_word_full);
   wire [7:0] s3_poison = s3_merge ? (s3_double_q & ~s3_word_full) :
-                         (s3_rd || s3_victim) ? s3_double_q :
-                         s3_dest_poison_q;
+                         (s3_rd || s3_victim) ? s3_double_q : 8'd0;
 
   // ARRAY WRITE
-  assign we3 = live3 && (s3_full || s3_merge || s3_refill || s3_dest ||
+  assign we3 = live3 && (s3_full || s3_merge || s3_refill ||
                          (s3_fill && s3_install_q && !s3_fill_err) ||
                          ((s3_rd || s3_victim) && s3_single_any));
 
@@ -836,32 +825,33 @@ module bslc_sdat #(
   );
 
   // STAGE 4 AND WRITE QUEUE
+  // A destination write takes the port as a read does.
   bslc_sdat_wq #(
       .LOC_W(14),
-      .COL_W(BSLC_DATA_COL_W),
-      .TAG_W(SWAP_W + 1)
+      .COL_W(BSLC_DATA_COL_W)
   ) u_wq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (we3),
-      .in_loc    (s3_loc),
-      .in_col0   (s3_col0),
-      .in_col1   (s3_col1),
-      .in_tag    ({s3_dest, s3_swap_idx}),
-      .read      (ram_read),
-      .full      (port_full),
-      .write     (ram_write),
-      .write_loc (write_loc),
-      .write_col0(write_col0),
-      .write_col1(write_col1),
-      .write_tag (write_tag),
-      .head_loc  (hd_loc),
-      .head_match(wq_head_match)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (we3),
+      .in_loc     (s3_loc),
+      .in_col0    (s3_col0),
+      .in_col1    (s3_col1),
+      .busy       (ram_read || dest_write),
+      .full       (port_full),
+      .queued     (wq_queued),
+      .write      (wq_write),
+      .write_loc  (write_loc),
+      .write_col0 (write_col0),
+      .write_col1 (write_col1),
+      .head_loc   (hd_loc),
+      .head_match (wq_head_match),
+      .probe_loc  (dest_loc),
+      .probe_match(wq_dest_match)
   );
 
   // SWAP BUFFER
   // An entry with a merge or a source read between issue and stage 3 is not
-  // offered for its destination write, so the write reads the finished line.
+  // offered for its destination write, so the write takes the finished line.
   reg  [SWAPS-1:0] swap_busy;
   wire [SWAPS-1:0] swap_disarm;
   wire             swap_merge_bad;
@@ -898,9 +888,9 @@ module bslc_sdat #(
       .disarm        (swap_disarm),
       .head_loc      (hd_loc),
       .head_match    (hd_dest),
-      .head_src_done (hd_dest_src_done),
-      .head_dest_sent(hd_dest_sent),
+      .head_open     (hd_dest_open),
       .head_idx      (hd_dest_idx),
+      .head_merge    (dq_issue && hd_to_swap),
       .merge_valid   (live3 && s3_swap_merge),
       .source_valid  (live3 && s3_swap_rd),
       .upd_idx       (s3_swap_idx),
@@ -910,14 +900,10 @@ module bslc_sdat #(
       .merge_bad     (swap_merge_bad),
       .busy          (swap_busy),
       .dest_valid    (dest_valid),
-      .dest_idx      (dest_idx),
       .dest_loc      (dest_loc),
-      .dest_issue    (dest_issue),
-      .rd_idx        (s2_swap_idx),
-      .rd_data       (swap_rd_data),
-      .rd_poison     (swap_rd_poison),
-      .land_valid    (ram_write && write_tag[SWAP_W]),
-      .land_idx      (write_tag[SWAP_W-1:0]),
+      .dest_col0     (dest_col0),
+      .dest_col1     (dest_col1),
+      .dest_write    (dest_write),
       .done_valid    (sdat_reloc_done),
       .done_idx      (sdat_reloc_done_idx)
   );

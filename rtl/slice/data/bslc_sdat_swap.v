@@ -20,9 +20,9 @@ module bslc_sdat_swap #(
     // QUEUE HEAD AGAINST PENDING DESTINATIONS
     input  [LOC_W-1:0] head_loc,
     output             head_match,
-    output             head_src_done,
-    output             head_dest_sent,
+    output             head_open,
     output [IDX_W-1:0] head_idx,
+    input              head_merge,
 
     // STAGE 3 UPDATE
     input              merge_valid,
@@ -38,16 +38,12 @@ module bslc_sdat_swap #(
 
     // DESTINATION WRITE
     output             dest_valid,
-    output [IDX_W-1:0] dest_idx,
     output [LOC_W-1:0] dest_loc,
-    input              dest_issue,
-    input  [IDX_W-1:0] rd_idx,
-    output [    511:0] rd_data,
-    output [      7:0] rd_poison,
+    output [    287:0] dest_col0,
+    output [    287:0] dest_col1,
+    input              dest_write,
 
     // RELEASE
-    input              land_valid,
-    input  [IDX_W-1:0] land_idx,
     output             done_valid,
     output [IDX_W-1:0] done_idx
 );
@@ -79,10 +75,16 @@ module bslc_sdat_swap #(
     end
   end
 
-  assign head_match     = |match;
-  assign head_src_done  = |(match & src_done_q);
-  assign head_dest_sent = |(match & dest_sent_q);
-  assign head_idx       = match_idx;
+  // A write at the head may merge into an entry whose source read is done and
+  // whose line has not been taken for its destination write, except the entry
+  // picked this cycle, whose line is read out at this clock edge.
+  reg              cand_valid_q;
+  reg  [IDX_W-1:0] cand_idx_q;
+
+  assign head_match = |match;
+  assign head_open  = |(match & src_done_q & ~dest_sent_q) &&
+                      !(cand_valid_q && cand_idx_q == match_idx);
+  assign head_idx   = match_idx;
 
   // STAGE 3 BYTE ENABLES
   // A merge after the source read drops bytes aimed at a word that stays
@@ -113,10 +115,14 @@ module bslc_sdat_swap #(
   assign merge_bad = |(poison_left & word_any);
 
   // DESTINATION CANDIDATE
-  // The candidate is registered so that issue reads a flop. An entry whose
-  // update is in flight or that issues this cycle is left out of the next pick.
-  reg              cand_valid_q;
-  reg  [IDX_W-1:0] cand_idx_q;
+  // The candidate is registered, and its line is coded into the destination
+  // register at the next edge. An entry whose update is in flight, or whose
+  // write is merging from the head this cycle, is left out of the pick.
+  reg              coded_valid_q;
+  reg  [IDX_W-1:0] coded_idx_q;
+  reg  [    287:0] coded_col0_q;
+  reg  [    287:0] coded_col1_q;
+  wire             load = cand_valid_q && (!coded_valid_q || dest_write);
   reg  [SWAPS-1:0] ready;
   reg  [IDX_W-1:0] pick;
 
@@ -124,26 +130,54 @@ module bslc_sdat_swap #(
     pick = {IDX_W{1'b0}};
     for (i = SWAPS - 1; i >= 0; i = i - 1) begin
       ready[i] = src_done_q[i] && !dest_sent_q[i] && !busy[i] &&
-                 !(dest_issue && cand_idx_q == i[IDX_W-1:0]);
+                 !(head_merge && match_idx == i[IDX_W-1:0]) &&
+                 !(load && cand_idx_q == i[IDX_W-1:0]) &&
+                 !(cand_valid_q && !load && cand_idx_q == i[IDX_W-1:0]);
       if (ready[i]) pick = i[IDX_W-1:0];
     end
   end
 
+  wire [287:0] code_col0;
+  wire [287:0] code_col1;
+
+  bslc_sdat_lenc u_dest_lenc (
+      .line  (data_q[cand_idx_q]),
+      .poison(poison_q[cand_idx_q]),
+      .col0  (code_col0),
+      .col1  (code_col1)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_valid_q <= 1'b0;
-      cand_idx_q   <= {IDX_W{1'b0}};
+      cand_valid_q  <= 1'b0;
+      cand_idx_q    <= {IDX_W{1'b0}};
+      coded_valid_q <= 1'b0;
+      coded_idx_q   <= {IDX_W{1'b0}};
     end else begin
-      cand_valid_q <= |ready;
-      cand_idx_q   <= pick;
+      if (load || !cand_valid_q) begin
+        cand_valid_q <= |ready;
+        cand_idx_q   <= pick;
+      end
+      if (load) begin
+        coded_valid_q <= 1'b1;
+        coded_idx_q   <= cand_idx_q;
+      end else if (dest_write) begin
+        coded_valid_q <= 1'b0;
+      end
     end
   end
 
-  assign dest_valid = cand_valid_q;
-  assign dest_idx   = cand_idx_q;
-  assign dest_loc   = loc2_q[LOC_W*cand_idx_q+:LOC_W];
-  assign rd_data    = data_q[rd_idx];
-  assign rd_poison  = poison_q[rd_idx];
+  always @(posedge clk) begin
+    if (load) begin
+      coded_col0_q <= code_col0;
+      coded_col1_q <= code_col1;
+    end
+  end
+
+  assign dest_valid = coded_valid_q;
+  assign dest_loc   = loc2_q[LOC_W*coded_idx_q+:LOC_W];
+  assign dest_col0  = coded_col0_q;
+  assign dest_col1  = coded_col1_q;
 
   // CONTROL STATE
   reg             done_q;
@@ -162,12 +196,12 @@ module bslc_sdat_swap #(
         poison_q[i]  <= 8'd0;
       end
     end else begin
-      done_q     <= land_valid;
-      done_idx_q <= land_idx;
+      done_q     <= dest_write;
+      done_idx_q <= coded_idx_q;
       for (i = 0; i < SWAPS; i = i + 1) begin
         if (rec_valid && rec_idx == i[IDX_W-1:0]) loc2_q[LOC_W*i+:LOC_W] <= rec_loc2;
 
-        if (land_valid && land_idx == i[IDX_W-1:0]) begin
+        if (dest_write && coded_idx_q == i[IDX_W-1:0]) begin
           armed_q[i]     <= 1'b0;
           src_done_q[i]  <= 1'b0;
           dest_sent_q[i] <= 1'b0;
@@ -176,7 +210,7 @@ module bslc_sdat_swap #(
         end else begin
           if (arm_valid && arm_idx == i[IDX_W-1:0]) armed_q[i] <= 1'b1;
           else if (disarm[i]) armed_q[i] <= 1'b0;
-          if (dest_issue && cand_idx_q == i[IDX_W-1:0]) dest_sent_q[i] <= 1'b1;
+          if (load && cand_idx_q == i[IDX_W-1:0]) dest_sent_q[i] <= 1'b1;
           if (upd_idx == i[IDX_W-1:0]) begin
             if (merge_valid) begin
               written_q[i] <= upd_written | upd_mask;
