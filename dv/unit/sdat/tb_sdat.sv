@@ -1534,6 +1534,38 @@ module tb_sdat;
     if (ops_full < 0.95) fail("data pipeline idles under relocation at full load");
   endtask
 
+  // INTERLEAVED FILL BEATS
+  // The memory sends the first beat of another line between the two beats of
+  // a line, for fills, a merged fill and a refetch at once.
+  task automatic test_fill_interleave();
+    int refetch_before = u_mem.refetch_count;
+    u_mem.lat_min = 20;
+    u_mem.lat_max = 24;
+    u_mem.beat0_pct = 100;
+    u_mem.ar_ready_pct = 100;
+    make_resident(70, 700, 0);
+    flip_double(700, 2);
+    for (int k = 0; k < 8; k++) begin
+      force_loc = 710 + k;
+      if (k == 3) op_write(71 + k, rand_line(), 64'h0000_FF00_00FF_0000, 1, 0);
+      else op_read(71 + k, 1, 0);
+      if (k == 4) op_read(70, 1, 0);
+    end
+    force_loc = -1;
+    drain();
+    if (u_mem.interleaved < 4)
+      fail($sformatf("memory interleaved only %0d bursts", u_mem.interleaved));
+    if (u_mem.refetch_count != refetch_before + 1) fail("refetch among the fills missing");
+    for (int k = 0; k < 8; k++) op_read(71 + k, 1, 0);
+    op_read(70, 1, 0);
+    drain();
+    u_mem.beat0_pct = 50;
+    random_traffic(1500, 0, 0, 0, 0);
+    $display("interleaved bursts %0d", u_mem.interleaved);
+    u_mem.lat_min = 4;
+    u_mem.lat_max = 60;
+  endtask
+
   // RESET UNDER TRAFFIC
   // Everything on chip is lost, so the reference restarts from what memory
   // holds once the writes in flight are dropped with it.
@@ -1710,6 +1742,7 @@ module tb_sdat;
         random_traffic(ops, 5, 5, 5, 2);
       end
       "sdat_random_err": begin
+        u_mem.beat0_pct = 30;
         u_mem.ar_ready_pct = 40;
         u_mem.aw_ready_pct = 40;
         u_mem.w_ready_pct = 40;
@@ -1737,6 +1770,7 @@ module tb_sdat;
       "sdat_swap_errors": test_swap_errors();
       "sdat_swap_priority": test_swap_priority();
       "sdat_reloc_perf": test_reloc_perf();
+      "sdat_fill_interleave": test_fill_interleave();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_check();

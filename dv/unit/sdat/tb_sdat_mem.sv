@@ -43,6 +43,7 @@ module tb_sdat_mem #(
   int rd_err_pct = 0;
   int wr_err_pct = 0;
   int errout_b_delay = 0;  // one-shot B delay of the next write-out
+  int beat0_pct = 0;  // how often a waiting first beat goes ahead of a second beat
 
   // IMAGE AND INJECTION
   bit [511:0] image[bit [33:0]];
@@ -52,6 +53,7 @@ module tb_sdat_mem #(
   // STATISTICS
   int ar_count;
   int aw_count;
+  int interleaved;  // first beats sent while another burst had its second beat due
   int refetch_count;
   int errout_count;
   int r_busy_cycles;
@@ -150,8 +152,18 @@ module tb_sdat_mem #(
       int cand[$];
       for (int n = 0; n < rd_q.size(); n++)
       if (rd_q[n].due <= cycles && oldest_of_id(n, 1)) cand.push_back(n);
+      if (cand.size() > 1 && $urandom_range(99) < beat0_pct) begin
+        int first[$];
+        foreach (cand[k]) if (rd_q[cand[k]].beat == 0) first.push_back(cand[k]);
+        if (first.size() > 0 && first.size() < cand.size()) cand = first;
+      end
       if (cand.size() > 0 && $urandom_range(99) < 85) begin
         int n = cand[$urandom_range(cand.size()-1)];
+        if (rd_q[n].beat == 0)
+          foreach (rd_q[k]) if (k != n && rd_q[k].beat == 1) begin
+            interleaved++;
+            break;
+          end
         bit [511:0] line = peek(rd_q[n].la);
         if (rready !== 1'b1) $error("mem: RREADY low outside reset");
         rvalid = 1;

@@ -540,15 +540,18 @@ module bslc_sdat #(
   // The coded line of a finished swap entry is written straight to the array
   // port, beside whatever op issues and ahead of the head's read. It waits
   // while an older write to its location is still in the pipeline or the
-  // write queue, and while the write queue must drain.
+  // write queue, and while the write queue must drain. A read in stages 1 to
+  // 3 counts as a write, because it may still write back a corrected line.
   wire dest_valid;
   wire [13:0] dest_loc;
   wire [287:0] dest_col0;
   wire [287:0] dest_col1;
   wire wq_dest_match;
-  wire dest_older = (s1_valid_q && s1_op_q[PW_WLOC] && s1_loc == dest_loc) ||
-                    (s2_valid_q && s2_op_q[PW_WLOC] && s2_loc == dest_loc) ||
-                    (s3_valid_q && s3_op_q[PW_WLOC] && s3_loc == dest_loc) || wq_dest_match;
+  wire s1_touch = s1_valid_q && (s1_op_q[PW_WLOC] || s1_op_q[PW_RAMRD]);
+  wire s2_touch = s2_valid_q && (s2_op_q[PW_WLOC] || s2_op_q[PW_RAMRD]);
+  wire s3_touch = s3_valid_q && (s3_op_q[PW_WLOC] || s3_op_q[PW_RAMRD]);
+  wire dest_older = (s1_touch && s1_loc == dest_loc) || (s2_touch && s2_loc == dest_loc) ||
+                    (s3_touch && s3_loc == dest_loc) || wq_dest_match;
 
   assign dest_write = dest_valid && !port_full && !dest_older;
 
