@@ -406,14 +406,14 @@ bind bslc_sdat bslc_sdat_chk #(
     .ram_corr_next(we3 && (s3_rd || s3_victim)),
     .wq_push(u_wq.wq_push),
     .wq_pop(u_wq.wq_pop),
-    .issue_writer(s0_valid && s0_op[PW_WLOC]),
+    .issue_writer(s0_valid && s0_op[BSLC_PW_WLOC]),
     .issue_loc(s0_op[BSLC_DQ_LOC_LSB+:14]),
     .squash(squash),
     .stage_writer({
-      s3_valid_q && s3_op_q[PW_WLOC], s2_valid_q && s2_op_q[PW_WLOC], s1_valid_q && s1_op_q[PW_WLOC]
+      s3_valid_q && s3_op_q[BSLC_PW_WLOC], s2_valid_q && s2_op_q[BSLC_PW_WLOC], s1_valid_q && s1_op_q[BSLC_PW_WLOC]
     }),
     .stage_loc({s3_loc, s2_op_q[BSLC_DQ_LOC_LSB+:14], s1_op_q[BSLC_DQ_LOC_LSB+:14]}),
-    .retire_no_write(live3 && s3_op_q[PW_WLOC] && !we3),
+    .retire_no_write(live3 && s3_op_q[BSLC_PW_WLOC] && !we3),
     .dest_issue(u_swap.load),
     .dest_idx(u_swap.cand_idx_q),
     .dest_land(dest_write),
@@ -421,7 +421,7 @@ bind bslc_sdat bslc_sdat_chk #(
     .reloc_done(sdat_reloc_done),
     .reloc_done_idx(sdat_reloc_done_idx),
     .swap_armed(u_swap.armed_q),
-    .swap_wr_issue(dq_issue && hd_swap_wr),
+    .swap_wr_issue(dq_issue && u_issue.hd_swap_wr),
     .swap_wr_idx(dq_head[BSLC_DQ_TRK_LSB+:SWAP_W]),
     .swap_loc2(u_swap.loc2_q)
 );

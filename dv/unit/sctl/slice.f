@@ -23,6 +23,9 @@ rtl/slice/data/bslc_sdat_fill.v
 rtl/slice/data/bslc_sdat_ldec.v
 rtl/slice/data/bslc_sdat_lenc.v
 rtl/slice/data/bslc_sdat_rfetch.v
+rtl/slice/data/bslc_sdat_issue.v
+rtl/slice/data/bslc_sdat_check.v
+rtl/slice/data/bslc_sdat_rsp.v
 rtl/slice/data/bslc_sdat_swap.v
 rtl/slice/data/bslc_sdat_wq.v
 rtl/slice/data/bslc_sdat_pa.v

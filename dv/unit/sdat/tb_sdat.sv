@@ -1121,9 +1121,11 @@ module tb_sdat;
 
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
-      if (u_dut.dq_issue && u_dut.hd_to_swap) n_to_swap++;
-      if (u_dut.dq_head_valid && u_dut.hd_dest_wait && u_dut.hd_ramrd) n_dest_wait_rd++;
-      if (u_dut.dq_head_valid && u_dut.hd_dest_wait && !u_dut.hd_ramrd) n_dest_wait_wr++;
+      if (u_dut.dq_issue && u_dut.u_issue.hd_to_swap) n_to_swap++;
+      if (u_dut.dq_head_valid && u_dut.u_issue.hd_dest_wait) begin
+        if (u_dut.u_issue.hd_ramrd) n_dest_wait_rd++;
+        else n_dest_wait_wr++;
+      end
       if (u_dut.dest_write) n_dest_issue++;
     end
   end

@@ -34,8 +34,8 @@ module bslc_sdat #(
     output        sdat_dop_credit,
 
     // RELOCATION RELEASE
-    output        sdat_reloc_done,
-    output [ 3:0] sdat_reloc_done_idx,
+    output       sdat_reloc_done,
+    output [3:0] sdat_reloc_done_idx,
 
     // FETCH CHANNEL
     input         sctl_fetch_valid,
@@ -131,23 +131,6 @@ module bslc_sdat #(
   localparam LOC_W = $clog2(DEPTH);
   localparam SWAPS = BSLC_SDAT_SWAPS;
   localparam SWAP_W = BSLC_SDAT_SWAP_W;
-
-  // PIPE OP WORD
-  // A queue entry with its source and the resources it uses. A swap op
-  // updates a swap entry instead of the array.
-  localparam PW_FWD = BSLC_DQ_W;
-  localparam PW_MERGE = BSLC_DQ_W + 1;
-  localparam PW_FILL = BSLC_DQ_W + 2;
-  localparam PW_REFILL = BSLC_DQ_W + 3;
-  localparam PW_WLOC = BSLC_DQ_W + 4;
-  localparam PW_RAMRD = BSLC_DQ_W + 5;
-  localparam PW_RSP = BSLC_DQ_W + 6;
-  localparam PW_WBE = BSLC_DQ_W + 7;
-  localparam PW_ACK = BSLC_DQ_W + 8;
-  localparam PW_WDB = BSLC_DQ_W + 9;
-  localparam PW_DOP = BSLC_DQ_W + 10;
-  localparam PW_SWAP = BSLC_DQ_W + 11;
-  localparam PW_W = BSLC_DQ_W + 12;
 
   integer i;
 
@@ -387,11 +370,11 @@ module bslc_sdat #(
 
   // PIPELINE REGISTERS
   reg s1_valid_q;
-  reg [PW_W-1:0] s1_op_q;
+  reg [BSLC_PW_W-1:0] s1_op_q;
   reg s2_valid_q;
-  reg [PW_W-1:0] s2_op_q;
+  reg [BSLC_PW_W-1:0] s2_op_q;
   reg s3_valid_q;
-  reg [PW_W-1:0] s3_op_q;
+  reg [BSLC_PW_W-1:0] s3_op_q;
   reg s3_install_q;
   reg s3_refetch_q;
   reg [511:0] s3_old_q;
@@ -401,18 +384,12 @@ module bslc_sdat #(
   reg [7:0] s3_syndrome_q;
   reg s3_beat_q;
 
-  wire [13:0] s1_loc = s1_op_q[BSLC_DQ_LOC_LSB+:14];
-  wire [13:0] s2_loc = s2_op_q[BSLC_DQ_LOC_LSB+:14];
   wire [13:0] s3_loc = s3_op_q[BSLC_DQ_LOC_LSB+:14];
-  wire [SWAP_W-1:0] s1_swap_idx = s1_op_q[BSLC_DQ_TRK_LSB+:SWAP_W];
-  wire [SWAP_W-1:0] s2_swap_idx = s2_op_q[BSLC_DQ_TRK_LSB+:SWAP_W];
   wire [SWAP_W-1:0] s3_swap_idx = s3_op_q[BSLC_DQ_TRK_LSB+:SWAP_W];
 
   // RESPONSE FIFO STATE
-  wire rsp_empty;
-  wire rsp_full;
   wire [$clog2(BSLC_RSP_DEPTH+1)-1:0] rsp_count;
-  wire rsp_pop = sl_rsp_ready && !rsp_empty;
+  wire rsp_pop;
   wire rsp3;
 
   // REFETCH
@@ -444,180 +421,89 @@ module bslc_sdat #(
       .ev_err     (sdat_ev_refetch_err)
   );
 
-  // ISSUE RESOURCES
-  // A blocked write response needs one clock without an acknowledge at stage 3.
-  // Issue holds back an acknowledging op only if the two ahead of it both
-  // acknowledge, since that is the only case without such a clock coming.
-  wire [2:0] rsp_pending = {2'd0, s1_valid_q && s1_op_q[PW_RSP]} +
-                           {2'd0, s2_valid_q && s2_op_q[PW_RSP]} + {2'd0, rsp3};
-  wire       rsp_room = ({1'b0, rsp_count} - {3'd0, rsp_pop} + {1'b0, rsp_pending} + 4'd1) <=
-                        BSLC_RSP_DEPTH[3:0];
-  wire [2:0] wbe_pending = {2'd0, s1_valid_q && s1_op_q[PW_WBE]} +
-                           {2'd0, s2_valid_q && s2_op_q[PW_WBE]} + {2'd0, ent_valid};
-  wire wbe_room = ent_free_count > {2'd0, wbe_pending};
-  wire       eo_in_pipe = (s1_valid_q && s1_op_q[PW_FILL] && s1_op_q[PW_WBE]) ||
-                          (s2_valid_q && s2_op_q[PW_FILL] && s2_op_q[PW_WBE]) ||
-                          (s3_valid_q && s3_op_q[PW_FILL] && s3_op_q[PW_WBE]);
-  wire ack_block = b_wait && s1_valid_q && s1_op_q[PW_ACK] && s2_valid_q && s2_op_q[PW_ACK];
-
-  // DATA-OP HEAD DECODE
-  wire [3:0] hd_kind = dq_head[BSLC_DQ_KIND_LSB+:4];
-  wire [13:0] hd_loc = dq_head[BSLC_DQ_LOC_LSB+:14];
-  wire hd_rd = hd_kind == BSLC_DOP_RD_HIT;
-  wire hd_full = hd_kind == BSLC_DOP_WR_FULL;
-  wire hd_merge = hd_kind == BSLC_DOP_WR_MERGE;
-  wire hd_victim = hd_kind == BSLC_DOP_VICTIM_RD;
-  wire hd_mload = hd_kind == BSLC_DOP_MSHR_LOAD;
-  wire hd_around = hd_kind == BSLC_DOP_WR_AROUND;
-  wire hd_rderr = hd_kind == BSLC_DOP_RD_ERR;
-  wire hd_swap_wr = hd_kind == BSLC_DOP_SWAP_WR;
-  wire hd_swap_rd = hd_kind == BSLC_DOP_SWAP_RD;
-  wire hd_rderr_wr = hd_rderr && dq_head[BSLC_DQ_WRITE_BIT];
-  wire hd_rsp = hd_rd || (hd_rderr && !hd_rderr_wr);
-  wire hd_wbe = hd_victim || hd_around;
-  wire hd_ack = hd_full || hd_merge || hd_mload || hd_rderr_wr || hd_swap_wr;
-  wire hd_wdb = hd_full || hd_merge || hd_mload || hd_around || hd_rderr_wr || hd_swap_wr;
-
-  // PENDING DESTINATIONS
-  // A write to a destination whose source read is done goes into the swap
-  // entry until the line is taken for its destination write. Any other op on
-  // the location waits until the destination write has landed. The
-  // destination write lands at once, so a later write is ordered as usual.
+  // ISSUE
+  wire ram_read;
+  wire dest_write;
+  wire [13:0] hd_loc;
   wire hd_dest;
   wire hd_dest_open;
   wire [SWAP_W-1:0] hd_dest_idx;
-  wire hd_to_swap = (hd_full || hd_merge) && hd_dest_open;
-  wire hd_ramrd = (hd_rd || hd_merge || hd_victim || hd_swap_rd) && !hd_to_swap;
-  wire hd_wloc = (hd_full || hd_merge) && !hd_to_swap;
-  wire hd_dest_wait = hd_dest && !hd_to_swap && (hd_ramrd || hd_full);
-
-  // SAME-LOCATION INTERLOCK
-  // A correction write-back is known only from stage 4 on. The younger reads
-  // issued before that correct the line by themselves, and it still lands
-  // ahead of every younger write.
-  wire wq_head_match;
   wire port_full;
-  wire lock_s1 = s1_valid_q && s1_op_q[PW_WLOC] && s1_loc == hd_loc;
-  wire lock_s2 = s2_valid_q && s2_op_q[PW_WLOC] && s2_loc == hd_loc;
-  wire lock_s3 = s3_valid_q && s3_op_q[PW_WLOC] && s3_loc == hd_loc;
-  wire lock_any = lock_s1 || lock_s2 || lock_s3 || wq_head_match;
-
-  // ARRAY AND WRITE-DATA READS
-  // The head reads the array and its write-data slot whenever its location is
-  // free, before the issue decision. The enables therefore come from flops and
-  // short compares, and a read whose op does not issue is simply dropped.
-  // After a dropped read the write queue gets the port, so a head that waits
-  // for a response slot cannot keep queued writes from landing. A destination
-  // write takes the port ahead of the head, because its swap entry is
-  // released only when it lands.
-  wire hold = s3_refetch_q || rf_busy;
   wire wq_queued;
-  reg read_dropped_q;
-  wire dest_write;
-  wire ram_read = dq_head_valid && hd_ramrd && !hold && !port_full && !lock_any && !hd_dest &&
-                  !(read_dropped_q && wq_queued) && !dest_write;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) read_dropped_q <= 1'b0;
-    else read_dropped_q <= ram_read && !dq_issue;
-  end
-
-  assign wdb_rd_en   = dq_head_valid && hd_wdb;
-  assign wdb_rd_slot = dq_head[BSLC_DQ_WSLOT_LSB+:5];
-
-  // ISSUE SELECT
-  // The refetch write goes first, and a fill goes ahead of the queue head.
-  wire cand_eo = cand_resp[1] && cand_merge;
-  wire       fill_ok = cand_valid && (!cand_fwd || rsp_room) &&
-                       (!cand_eo || (wbe_room && !eo_busy && !eo_in_pipe));
-  wire dop_ok = dq_head_valid && (!hd_ramrd || ram_read) && !hd_dest_wait &&
-                (!hd_rsp || rsp_room) && (!hd_wbe || wbe_room) && (!hd_ack || !ack_block);
-
-  assign fill_issue = !hold && fill_ok;
-  assign dq_issue   = !hold && !fill_ok && dop_ok;
-
-  // DESTINATION WRITE
-  // The coded line of a finished swap entry is written straight to the array
-  // port, beside whatever op issues and ahead of the head's read. It waits
-  // while an older write to its location is still in the pipeline or the
-  // write queue, and while the write queue must drain. A read in stages 1 to
-  // 3 counts as a write, because it may still write back a corrected line.
+  wire wq_head_match;
+  wire wq_dest_match;
   wire dest_valid;
   wire [13:0] dest_loc;
   wire [287:0] dest_col0;
   wire [287:0] dest_col1;
-  wire wq_dest_match;
-  wire s1_touch = s1_valid_q && (s1_op_q[PW_WLOC] || s1_op_q[PW_RAMRD]);
-  wire s2_touch = s2_valid_q && (s2_op_q[PW_WLOC] || s2_op_q[PW_RAMRD]);
-  wire s3_touch = s3_valid_q && (s3_op_q[PW_WLOC] || s3_op_q[PW_RAMRD]);
-  wire dest_older = (s1_touch && s1_loc == dest_loc) || (s2_touch && s2_loc == dest_loc) ||
-                    (s3_touch && s3_loc == dest_loc) || wq_dest_match;
+  wire [SWAPS-1:0] swap_busy;
+  wire [SWAPS-1:0] swap_disarm;
+  wire swap_arm;
+  wire [SWAP_W-1:0] swap_arm_idx;
+  wire head_merge;
+  wire s0_valid;
+  wire [BSLC_PW_W-1:0] s0_op;
 
-  assign dest_write = dest_valid && !port_full && !dest_older;
-
-  // STAGE 0 OP
-  wire [BSLC_DQ_W-1:0] fill_entry;
-  assign fill_entry[BSLC_DQ_KIND_LSB+:4]  = 4'd0;
-  assign fill_entry[BSLC_DQ_LOC_LSB+:14]  = cand_loc;
-  assign fill_entry[BSLC_DQ_WSLOT_LSB+:5] = 5'd0;
-  assign fill_entry[BSLC_DQ_PORT_LSB+:2]  = 2'd0;
-  assign fill_entry[BSLC_DQ_TOKEN_LSB+:7] = 7'd0;
-  assign fill_entry[BSLC_DQ_MSHR_LSB+:6]  = cand_mshr;
-  assign fill_entry[BSLC_DQ_TAG_LSB+:32]  = 32'd0;
-  assign fill_entry[BSLC_DQ_DIRTY_BIT]    = 1'b0;
-  assign fill_entry[BSLC_DQ_RESP_LSB+:2]  = cand_resp;
-  assign fill_entry[BSLC_DQ_TRK_LSB+:6]   = 6'd0;
-  assign fill_entry[BSLC_DQ_WRITE_BIT]    = 1'b0;
-
-  wire [BSLC_DQ_W-1:0] refill_entry;
-  assign refill_entry[BSLC_DQ_KIND_LSB+:4]  = 4'd0;
-  assign refill_entry[BSLC_DQ_LOC_LSB+:14]  = rf_loc;
-  assign refill_entry[BSLC_DQ_WSLOT_LSB+:5] = 5'd0;
-  assign refill_entry[BSLC_DQ_PORT_LSB+:2]  = 2'd0;
-  assign refill_entry[BSLC_DQ_TOKEN_LSB+:7] = 7'd0;
-  assign refill_entry[BSLC_DQ_MSHR_LSB+:6]  = 6'd0;
-  assign refill_entry[BSLC_DQ_TAG_LSB+:32]  = rf_tag;
-  assign refill_entry[BSLC_DQ_DIRTY_BIT]    = 1'b0;
-  assign refill_entry[BSLC_DQ_RESP_LSB+:2]  = 2'd0;
-  assign refill_entry[BSLC_DQ_TRK_LSB+:6]   = 6'd0;
-  assign refill_entry[BSLC_DQ_WRITE_BIT]    = 1'b0;
-
-  reg [BSLC_DQ_W-1:0] dop_entry;
-  always @(*) begin
-    dop_entry = dq_head;
-    dop_entry[BSLC_DQ_DIRTY_BIT] = dq_head[BSLC_DQ_DIRTY_BIT] || force_dirty;
-    if (hd_to_swap) dop_entry[BSLC_DQ_TRK_LSB+:6] = {2'd0, hd_dest_idx};
-  end
-
-  reg [PW_W-1:0] s0_op;
-  always @(*) begin
-    s0_op = {PW_W{1'b0}};
-    if (refill_issue) begin
-      s0_op[BSLC_DQ_W-1:0] = refill_entry;
-      s0_op[PW_REFILL]     = 1'b1;
-      s0_op[PW_WLOC]       = 1'b1;
-    end else if (fill_issue) begin
-      s0_op[BSLC_DQ_W-1:0] = fill_entry;
-      s0_op[PW_FILL]       = 1'b1;
-      s0_op[PW_FWD]        = cand_fwd;
-      s0_op[PW_MERGE]      = cand_merge;
-      s0_op[PW_WLOC]       = 1'b1;
-      s0_op[PW_RSP]        = cand_fwd;
-      s0_op[PW_WBE]        = cand_eo;
-    end else begin
-      s0_op[BSLC_DQ_W-1:0] = dop_entry;
-      s0_op[PW_DOP]        = 1'b1;
-      s0_op[PW_SWAP]       = hd_swap_wr || hd_swap_rd || hd_to_swap;
-      s0_op[PW_WLOC]       = hd_wloc;
-      s0_op[PW_RAMRD]      = hd_ramrd;
-      s0_op[PW_RSP]        = hd_rsp;
-      s0_op[PW_WBE]        = hd_wbe;
-      s0_op[PW_ACK]        = hd_ack;
-      s0_op[PW_WDB]        = hd_wdb;
-    end
-  end
-
-  wire s0_valid = refill_issue || fill_issue || dq_issue;
+  bslc_sdat_issue #(
+      .SWAPS (SWAPS),
+      .SWAP_W(SWAP_W),
+      .DQ_W  (BSLC_DQ_W),
+      .PW_W  (BSLC_PW_W)
+  ) u_issue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dq_head_valid (dq_head_valid),
+      .dq_head       (dq_head),
+      .dq_issue      (dq_issue),
+      .wdb_rd_en     (wdb_rd_en),
+      .wdb_rd_slot   (wdb_rd_slot),
+      .cand_valid    (cand_valid),
+      .cand_mshr     (cand_mshr),
+      .cand_loc      (cand_loc),
+      .cand_fwd      (cand_fwd),
+      .cand_merge    (cand_merge),
+      .cand_resp     (cand_resp),
+      .fill_issue    (fill_issue),
+      .s3_refetch    (s3_refetch_q),
+      .rf_busy       (rf_busy),
+      .refill_issue  (refill_issue),
+      .rf_loc        (rf_loc),
+      .rf_tag        (rf_tag),
+      .force_dirty   (force_dirty),
+      .squash        (squash),
+      .s1_valid      (s1_valid_q),
+      .s1_op         (s1_op_q),
+      .s2_valid      (s2_valid_q),
+      .s2_op         (s2_op_q),
+      .s3_valid      (s3_valid_q),
+      .s3_op         (s3_op_q),
+      .rsp3          (rsp3),
+      .rsp_count     (rsp_count),
+      .rsp_pop       (rsp_pop),
+      .ent_valid     (ent_valid),
+      .ent_free_count(ent_free_count),
+      .eo_busy       (eo_busy),
+      .b_wait        (b_wait),
+      .port_full     (port_full),
+      .wq_queued     (wq_queued),
+      .wq_head_match (wq_head_match),
+      .wq_dest_match (wq_dest_match),
+      .ram_read      (ram_read),
+      .hd_loc        (hd_loc),
+      .hd_dest       (hd_dest),
+      .hd_dest_open  (hd_dest_open),
+      .hd_dest_idx   (hd_dest_idx),
+      .dest_valid    (dest_valid),
+      .dest_loc      (dest_loc),
+      .dest_write    (dest_write),
+      .swap_busy     (swap_busy),
+      .swap_disarm   (swap_disarm),
+      .swap_arm      (swap_arm),
+      .swap_arm_idx  (swap_arm_idx),
+      .head_merge    (head_merge),
+      .s0_valid      (s0_valid),
+      .s0_op         (s0_op)
+  );
 
   // SQUASH ON A CLEAN UNCORRECTABLE LINE
   // The op stays in the queue and the younger ops behind it are dropped before
@@ -625,9 +511,9 @@ module bslc_sdat #(
   // refetched line is in place, so later ops on the line keep their order.
   assign squash             = s3_valid_q && s3_refetch_q;
   assign dq_rewind          = squash;
-  assign fill_cancel_a      = squash && s1_valid_q && s1_op_q[PW_FILL];
+  assign fill_cancel_a      = squash && s1_valid_q && s1_op_q[BSLC_PW_FILL];
   assign fill_cancel_a_mshr = s1_op_q[BSLC_DQ_MSHR_LSB+:6];
-  assign fill_cancel_b      = squash && s2_valid_q && s2_op_q[PW_FILL];
+  assign fill_cancel_b      = squash && s2_valid_q && s2_op_q[BSLC_PW_FILL];
   assign fill_cancel_b_mshr = s2_op_q[BSLC_DQ_MSHR_LSB+:6];
 
   // STAGES 1 AND 2
@@ -635,8 +521,8 @@ module bslc_sdat #(
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
-      s1_op_q    <= {PW_W{1'b0}};
-      s2_op_q    <= {PW_W{1'b0}};
+      s1_op_q    <= {BSLC_PW_W{1'b0}};
+      s2_op_q    <= {BSLC_PW_W{1'b0}};
     end else begin
       s1_valid_q <= s0_valid && !squash;
       s2_valid_q <= s1_valid_q && !squash;
@@ -686,86 +572,60 @@ module bslc_sdat #(
   );
 
   // STAGE 2 CHECK AND SOURCE SELECT
-  wire [511:0] s2_corr;
-  wire [  7:0] s2_single_raw;
-  wire [  7:0] s2_double_raw;
-  wire [ 63:0] s2_syndrome_all;
+  wire [          7:0] s2_single;
+  wire [          7:0] s2_double;
+  wire [          7:0] s2_syndrome;
+  wire                 s2_beat;
+  wire                 s2_refetch;
+  wire                 s2_install;
+  wire [        511:0] s2_old;
+  wire [        575:0] s2_new;
+  wire [BSLC_PW_W-1:0] s2_op_out;
 
-  bslc_sdat_ldec u_ldec (
-      .col0      (ram0_rdata),
-      .col1      (ram1_rdata),
-      .line      (s2_corr),
-      .err_single(s2_single_raw),
-      .err_double(s2_double_raw),
-      .syndrome  (s2_syndrome_all)
+  bslc_sdat_check #(
+      .PW_W(BSLC_PW_W),
+      .FR_W(BSLC_FR_W)
+  ) u_check (
+      .ram0_rdata (ram0_rdata),
+      .ram1_rdata (ram1_rdata),
+      .s2_valid   (s2_valid_q),
+      .s2_op      (s2_op_q),
+      .rf_line    (rf_line),
+      .fill_line  (fill_rd_line),
+      .fill_merge (fill_rd_merge),
+      .fill_record(fill_rd_record),
+      .wdb_line   (wdb_rd_line),
+      .single     (s2_single),
+      .double     (s2_double),
+      .syndrome   (s2_syndrome),
+      .beat       (s2_beat),
+      .refetch    (s2_refetch),
+      .install    (s2_install),
+      .old_line   (s2_old),
+      .new_line   (s2_new),
+      .op_out     (s2_op_out)
   );
-
-  wire s2_ramrd = s2_op_q[PW_RAMRD];
-  wire [7:0] s2_single = s2_ramrd ? s2_single_raw : 8'd0;
-  wire [7:0] s2_double = s2_ramrd ? s2_double_raw : 8'd0;
-  wire [3:0] s2_kind = s2_op_q[BSLC_DQ_KIND_LSB+:4];
-  wire s2_fill = s2_op_q[PW_FILL];
-  wire         s2_refetch = s2_valid_q && s2_ramrd && !s2_op_q[BSLC_DQ_DIRTY_BIT] &&
-                            (s2_kind == BSLC_DOP_RD_HIT || s2_kind == BSLC_DOP_WR_MERGE ||
-                             s2_kind == BSLC_DOP_SWAP_RD) && |s2_double;
-
-  // The reported word is the lowest failing one, uncorrectable first, and
-  // words 4 to 7 sit in beat 1.
-  reg [7:0] s2_syndrome;
-  wire s2_beat = (|s2_double) ? ~|s2_double[3:0] : ~|s2_single[3:0];
-  always @(*) begin
-    s2_syndrome = 8'd0;
-    for (i = 7; i >= 0; i = i - 1) begin
-      if (s2_single[i]) s2_syndrome = s2_syndrome_all[8*i+:8];
-    end
-    for (i = 7; i >= 0; i = i - 1) begin
-      if (s2_double[i]) s2_syndrome = s2_syndrome_all[8*i+:8];
-    end
-  end
-
-  reg [511:0] s2_old;
-  reg [575:0] s2_new;
-  always @(*) begin
-    if (s2_op_q[PW_REFILL]) s2_old = rf_line;
-    else if (s2_fill) s2_old = fill_rd_line;
-    else s2_old = s2_corr;
-    if (s2_fill) s2_new = s2_op_q[PW_MERGE] ? fill_rd_merge : {64'd0, fill_rd_merge[511:0]};
-    else if (s2_kind == BSLC_DOP_WR_FULL && s2_op_q[PW_DOP])
-      s2_new = {64'hFFFF_FFFF_FFFF_FFFF, wdb_rd_line[511:0]};
-    else if (s2_op_q[PW_WDB]) s2_new = wdb_rd_line;
-    else s2_new = {64'd0, wdb_rd_line[511:0]};
-  end
-
-  reg [PW_W-1:0] s2_op_out;
-  always @(*) begin
-    s2_op_out = s2_op_q;
-    if (s2_fill) begin
-      s2_op_out[BSLC_DQ_TAG_LSB+:32]  = fill_rd_record[BSLC_FR_TAG_LSB+:32];
-      s2_op_out[BSLC_DQ_PORT_LSB+:2]  = fill_rd_record[BSLC_FR_PORT_LSB+:2];
-      s2_op_out[BSLC_DQ_TOKEN_LSB+:7] = fill_rd_record[BSLC_FR_TOKEN_LSB+:7];
-    end
-  end
 
   // STAGE 3 REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid_q       <= 1'b0;
-      s3_op_q          <= {PW_W{1'b0}};
-      s3_install_q     <= 1'b0;
-      s3_refetch_q     <= 1'b0;
-      s3_single_q      <= 8'd0;
-      s3_double_q      <= 8'd0;
-      s3_syndrome_q    <= 8'd0;
-      s3_beat_q        <= 1'b0;
+      s3_valid_q    <= 1'b0;
+      s3_op_q       <= {BSLC_PW_W{1'b0}};
+      s3_install_q  <= 1'b0;
+      s3_refetch_q  <= 1'b0;
+      s3_single_q   <= 8'd0;
+      s3_double_q   <= 8'd0;
+      s3_syndrome_q <= 8'd0;
+      s3_beat_q     <= 1'b0;
     end else begin
-      s3_valid_q       <= s2_valid_q && !squash;
-      s3_op_q          <= s2_op_out;
-      s3_install_q     <= s2_fill && fill_rd_record[BSLC_FR_INSTALL_BIT];
-      s3_refetch_q     <= s2_refetch && !squash;
-      s3_single_q      <= s2_single;
-      s3_double_q      <= s2_double;
-      s3_syndrome_q    <= s2_syndrome;
-      s3_beat_q        <= s2_beat;
+      s3_valid_q    <= s2_valid_q && !squash;
+      s3_op_q       <= s2_op_out;
+      s3_install_q  <= s2_install;
+      s3_refetch_q  <= s2_refetch && !squash;
+      s3_single_q   <= s2_single;
+      s3_double_q   <= s2_double;
+      s3_syndrome_q <= s2_syndrome;
+      s3_beat_q     <= s2_beat;
     end
   end
 
@@ -776,10 +636,10 @@ module bslc_sdat #(
 
   // STAGE 3 DECODE
   wire [  3:0] s3_kind = s3_op_q[BSLC_DQ_KIND_LSB+:4];
-  wire         s3_dop = s3_op_q[PW_DOP];
-  wire         s3_swap = s3_op_q[PW_SWAP];
-  wire         s3_fill = s3_op_q[PW_FILL];
-  wire         s3_refill = s3_op_q[PW_REFILL];
+  wire         s3_dop = s3_op_q[BSLC_PW_DOP];
+  wire         s3_swap = s3_op_q[BSLC_PW_SWAP];
+  wire         s3_fill = s3_op_q[BSLC_PW_FILL];
+  wire         s3_refill = s3_op_q[BSLC_PW_REFILL];
   wire         live3 = s3_valid_q && !s3_refetch_q;
   wire         s3_rd = s3_dop && s3_kind == BSLC_DOP_RD_HIT;
   wire         s3_full = s3_dop && s3_kind == BSLC_DOP_WR_FULL && !s3_swap;
@@ -853,69 +713,48 @@ module bslc_sdat #(
   );
 
   // SWAP BUFFER
-  // An entry with a merge or a source read between issue and stage 3 is not
-  // offered for its destination write, so the write takes the finished line.
-  reg  [SWAPS-1:0] swap_busy;
-  wire [SWAPS-1:0] swap_disarm;
-  wire             swap_merge_bad;
-  reg  [SWAPS-1:0] disarm_vec;
-
-  always @(*) begin
-    swap_busy  = {SWAPS{1'b0}};
-    disarm_vec = {SWAPS{1'b0}};
-    if (dq_issue && (hd_swap_wr || hd_to_swap)) swap_busy[dop_entry[BSLC_DQ_TRK_LSB+:SWAP_W]] = 1'b1;
-    if (s1_valid_q && s1_op_q[PW_SWAP]) swap_busy[s1_swap_idx] = 1'b1;
-    if (s2_valid_q && s2_op_q[PW_SWAP]) swap_busy[s2_swap_idx] = 1'b1;
-    if (s3_valid_q && s3_op_q[PW_SWAP]) swap_busy[s3_swap_idx] = 1'b1;
-    if (squash && s1_valid_q && s1_op_q[PW_DOP] && s1_op_q[BSLC_DQ_KIND_LSB+:4] == BSLC_DOP_SWAP_RD)
-      disarm_vec[s1_swap_idx] = 1'b1;
-    if (squash && s2_valid_q && s2_op_q[PW_DOP] && s2_kind == BSLC_DOP_SWAP_RD)
-      disarm_vec[s2_swap_idx] = 1'b1;
-    if (squash && s3_swap_rd) disarm_vec[s3_swap_idx] = 1'b1;
-  end
-
-  assign swap_disarm = disarm_vec;
+  wire swap_merge_bad;
 
   bslc_sdat_swap #(
       .SWAPS(SWAPS),
       .IDX_W(SWAP_W),
       .LOC_W(14)
   ) u_swap (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rec_valid     (sctl_dop_valid && sctl_dop_kind == BSLC_DOP_SWAP_RD),
-      .rec_idx       (sctl_dop_trk),
-      .rec_loc2      (sctl_dop_loc2),
-      .arm_valid     (dq_issue && hd_swap_rd),
-      .arm_idx       (dq_head[BSLC_DQ_TRK_LSB+:SWAP_W]),
-      .disarm        (swap_disarm),
-      .head_loc      (hd_loc),
-      .head_match    (hd_dest),
-      .head_open     (hd_dest_open),
-      .head_idx      (hd_dest_idx),
-      .head_merge    (dq_issue && hd_to_swap),
-      .merge_valid   (live3 && s3_swap_merge),
-      .source_valid  (live3 && s3_swap_rd),
-      .upd_idx       (s3_swap_idx),
-      .upd_data      (s3_swap_rd ? s3_old_q : s3_new_q[511:0]),
-      .upd_mask      (s3_mask),
-      .upd_double    (s3_double_q),
-      .merge_bad     (swap_merge_bad),
-      .busy          (swap_busy),
-      .dest_valid    (dest_valid),
-      .dest_loc      (dest_loc),
-      .dest_col0     (dest_col0),
-      .dest_col1     (dest_col1),
-      .dest_write    (dest_write),
-      .done_valid    (sdat_reloc_done),
-      .done_idx      (sdat_reloc_done_idx)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rec_valid   (sctl_dop_valid && sctl_dop_kind == BSLC_DOP_SWAP_RD),
+      .rec_idx     (sctl_dop_trk),
+      .rec_loc2    (sctl_dop_loc2),
+      .arm_valid   (swap_arm),
+      .arm_idx     (swap_arm_idx),
+      .disarm      (swap_disarm),
+      .head_loc    (hd_loc),
+      .head_match  (hd_dest),
+      .head_open   (hd_dest_open),
+      .head_idx    (hd_dest_idx),
+      .head_merge  (head_merge),
+      .merge_valid (live3 && s3_swap_merge),
+      .source_valid(live3 && s3_swap_rd),
+      .upd_idx     (s3_swap_idx),
+      .upd_data    (s3_swap_rd ? s3_old_q : s3_new_q[511:0]),
+      .upd_mask    (s3_mask),
+      .upd_double  (s3_double_q),
+      .merge_bad   (swap_merge_bad),
+      .busy        (swap_busy),
+      .dest_valid  (dest_valid),
+      .dest_loc    (dest_loc),
+      .dest_col0   (dest_col0),
+      .dest_col1   (dest_col1),
+      .dest_write  (dest_write),
+      .done_valid  (sdat_reloc_done),
+      .done_idx    (sdat_reloc_done_idx)
   );
 
   // RETIRE
   assign dq_retire = live3 && s3_dop;
   assign fill_retire = live3 && s3_fill;
   assign fill_retire_mshr = s3_mshr;
-  assign wdb_free = live3 && s3_op_q[PW_WDB];
+  assign wdb_free = live3 && s3_op_q[BSLC_PW_WDB];
   assign wdb_free_slot = s3_op_q[BSLC_DQ_WSLOT_LSB+:5];
   assign mload_valid = live3 && s3_mload;
   assign mload_mshr = s3_mshr;
@@ -923,7 +762,7 @@ module bslc_sdat #(
 
   // WRITEBACK ENTRIES
   assign ent_valid  = live3 && ((s3_victim && !s3_double_any) || s3_around ||
-                                (s3_fill_err && s3_op_q[PW_MERGE]));
+                                (s3_fill_err && s3_op_q[BSLC_PW_MERGE]));
   assign ent_errout = s3_fill;
   assign ent_trk = s3_op_q[BSLC_DQ_TRK_LSB+:6];
   assign ent_tag = s3_tag;
@@ -937,44 +776,13 @@ module bslc_sdat #(
   assign sdat_mshr_done_idx = s3_mshr;
   assign sdat_mshr_done_resp = s3_fill_err ? s3_resp : BSLC_RESP_OKAY;
 
-  // READ RESPONSES
+  // READ RESPONSES AND WRITE ACKNOWLEDGES
   reg [1:0] rsp3_resp;
   always @(*) begin
     if (s3_rderr) rsp3_resp = s3_resp;
     else if (s3_fill) rsp3_resp = s3_fill_err ? s3_resp : BSLC_RESP_OKAY;
     else rsp3_resp = s3_double_any ? BSLC_RESP_SLVERR : BSLC_RESP_OKAY;
   end
-
-  assign rsp3 = live3 && s3_op_q[PW_RSP];
-
-  wire [BSLC_RSP_W-1:0] rsp3_meta;
-  assign rsp3_meta[BSLC_RSP_PORT_LSB+:2]  = s3_op_q[BSLC_DQ_PORT_LSB+:2];
-  assign rsp3_meta[BSLC_RSP_TOKEN_LSB+:7] = s3_op_q[BSLC_DQ_TOKEN_LSB+:7];
-  assign rsp3_meta[BSLC_RSP_RESP_LSB+:2]  = rsp3_resp;
-
-  wire [BSLC_RSP_W+511:0] rsp_head;
-
-  bslc_fifo #(
-      .WIDTH(BSLC_RSP_W + 512),
-      .DEPTH(BSLC_RSP_DEPTH)
-  ) u_rsp_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (rsp3),
-      .push_data({rsp3_meta, s3_fill ? s3_line : s3_old_q}),
-      .pop      (rsp_pop),
-      .pop_data (rsp_head),
-      .empty    (rsp_empty),
-      .full     (rsp_full),
-      .count    (rsp_count)
-  );
-
-  assign sl_rsp_valid = !rsp_empty;
-  assign sl_rsp_meta = rsp_head[512+:BSLC_RSP_W];
-  assign sl_rsp_data = rsp_head[511:0];
-
-  // WRITE ACKNOWLEDGES
-  assign ack3 = live3 && s3_op_q[PW_ACK];
 
   reg [1:0] ack3_resp;
   always @(*) begin
@@ -984,10 +792,37 @@ module bslc_sdat #(
     else ack3_resp = BSLC_RESP_OKAY;
   end
 
-  assign sl_ack_valid = ack3 || wb_ack_valid;
-  assign sl_ack_meta[BSLC_ACK_PORT_LSB+:2] = ack3 ? s3_op_q[BSLC_DQ_PORT_LSB+:2] : wb_ack_port;
-  assign sl_ack_meta[BSLC_ACK_TOKEN_LSB+:7] = ack3 ? s3_op_q[BSLC_DQ_TOKEN_LSB+:7] : wb_ack_token;
-  assign sl_ack_meta[BSLC_ACK_RESP_LSB+:2] = ack3 ? ack3_resp : wb_ack_resp;
+  assign rsp3 = live3 && s3_op_q[BSLC_PW_RSP];
+  assign ack3 = live3 && s3_op_q[BSLC_PW_ACK];
+
+  bslc_sdat_rsp #(
+      .DEPTH(BSLC_RSP_DEPTH),
+      .CNT_W($clog2(BSLC_RSP_DEPTH + 1))
+  ) u_rsp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rsp_push    (rsp3),
+      .rsp_port    (s3_op_q[BSLC_DQ_PORT_LSB+:2]),
+      .rsp_token   (s3_op_q[BSLC_DQ_TOKEN_LSB+:7]),
+      .rsp_resp    (rsp3_resp),
+      .rsp_line    (s3_fill ? s3_line : s3_old_q),
+      .ack_push    (ack3),
+      .ack_port    (s3_op_q[BSLC_DQ_PORT_LSB+:2]),
+      .ack_token   (s3_op_q[BSLC_DQ_TOKEN_LSB+:7]),
+      .ack_resp    (ack3_resp),
+      .wb_ack_valid(wb_ack_valid),
+      .wb_ack_port (wb_ack_port),
+      .wb_ack_token(wb_ack_token),
+      .wb_ack_resp (wb_ack_resp),
+      .pop         (rsp_pop),
+      .count       (rsp_count),
+      .sl_rsp_valid(sl_rsp_valid),
+      .sl_rsp_meta (sl_rsp_meta),
+      .sl_rsp_data (sl_rsp_data),
+      .sl_rsp_ready(sl_rsp_ready),
+      .sl_ack_valid(sl_ack_valid),
+      .sl_ack_meta (sl_ack_meta)
+  );
 
   // ECC EVENTS
   wire [33:0] s3_line_addr;
@@ -1011,23 +846,23 @@ module bslc_sdat #(
   assign sdat_ev_ecc_refetch    = s3_refetch_q;
 
   // FIXED DOWNSTREAM FIELDS
-  assign sl_m_awlen   = BSLC_SDAT_LEN;
-  assign sl_m_awsize  = BSLC_SDAT_SIZE;
-  assign sl_m_awburst = BSLC_BURST_INCR;
-  assign sl_m_awlock  = 1'b0;
-  assign sl_m_awcache = BSLC_SDAT_CACHE;
-  assign sl_m_awprot  = 3'd0;
-  assign sl_m_awqos   = 4'd0;
-  assign sl_m_arlen   = BSLC_SDAT_LEN;
-  assign sl_m_arsize  = BSLC_SDAT_SIZE;
-  assign sl_m_arburst = BSLC_BURST_INCR;
-  assign sl_m_arlock  = 1'b0;
-  assign sl_m_arcache = BSLC_SDAT_CACHE;
-  assign sl_m_arprot  = 3'd0;
-  assign sl_m_arqos   = 4'd0;
+  assign sl_m_awlen             = BSLC_SDAT_LEN;
+  assign sl_m_awsize            = BSLC_SDAT_SIZE;
+  assign sl_m_awburst           = BSLC_BURST_INCR;
+  assign sl_m_awlock            = 1'b0;
+  assign sl_m_awcache           = BSLC_SDAT_CACHE;
+  assign sl_m_awprot            = 3'd0;
+  assign sl_m_awqos             = 4'd0;
+  assign sl_m_arlen             = BSLC_SDAT_LEN;
+  assign sl_m_arsize            = BSLC_SDAT_SIZE;
+  assign sl_m_arburst           = BSLC_BURST_INCR;
+  assign sl_m_arlock            = 1'b0;
+  assign sl_m_arcache           = BSLC_SDAT_CACHE;
+  assign sl_m_arprot            = 3'd0;
+  assign sl_m_arqos             = 4'd0;
 
   // verilator lint_off UNUSEDSIGNAL
-  wire unused_ok = &{1'b0, xsl_req, sctl_dop_part, sctl_fetch_part, s3_pa, rf_resp[0], rsp_full};
+  wire unused_ok = &{1'b0, xsl_req, sctl_dop_part, sctl_fetch_part, s3_pa, rf_resp[0]};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

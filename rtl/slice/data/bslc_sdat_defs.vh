@@ -35,6 +35,23 @@ localparam BSLC_DQ_TRK_LSB   = 73;
 localparam BSLC_DQ_WRITE_BIT = 79;   // an error answer goes to a write
 localparam BSLC_DQ_W         = 80;
 
+// PIPE OP WORD
+// A queue entry with its source and the resources it uses. A swap op updates
+// a swap entry instead of the array.
+localparam BSLC_PW_FWD       = BSLC_DQ_W;
+localparam BSLC_PW_MERGE     = BSLC_DQ_W + 1;
+localparam BSLC_PW_FILL      = BSLC_DQ_W + 2;
+localparam BSLC_PW_REFILL    = BSLC_DQ_W + 3;
+localparam BSLC_PW_WLOC      = BSLC_DQ_W + 4;
+localparam BSLC_PW_RAMRD     = BSLC_DQ_W + 5;
+localparam BSLC_PW_RSP       = BSLC_DQ_W + 6;
+localparam BSLC_PW_WBE       = BSLC_DQ_W + 7;
+localparam BSLC_PW_ACK       = BSLC_DQ_W + 8;
+localparam BSLC_PW_WDB       = BSLC_DQ_W + 9;
+localparam BSLC_PW_DOP       = BSLC_DQ_W + 10;
+localparam BSLC_PW_SWAP      = BSLC_DQ_W + 11;
+localparam BSLC_PW_W         = BSLC_DQ_W + 12;
+
 // FETCH RECORD KEPT IN RAM PER MSHR
 localparam BSLC_FR_TAG_LSB     = 0;
 localparam BSLC_FR_PORT_LSB    = 32;

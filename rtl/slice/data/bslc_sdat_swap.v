@@ -48,24 +48,24 @@ module bslc_sdat_swap #(
     output [IDX_W-1:0] done_idx
 );
 
-  integer i;
-  integer b;
+  integer                   i;
+  integer                   b;
 
   // ENTRY STATE
   // An entry is armed from the issue of its source read until its destination
   // write has landed. Younger ops at the queue head compare against armed
   // entries only, because older ops on the destination location must pass.
-  reg     [  SWAPS-1:0] armed_q;
-  reg     [  SWAPS-1:0] src_done_q;
-  reg     [  SWAPS-1:0] dest_sent_q;
+  reg     [      SWAPS-1:0] armed_q;
+  reg     [      SWAPS-1:0] src_done_q;
+  reg     [      SWAPS-1:0] dest_sent_q;
   reg     [SWAPS*LOC_W-1:0] loc2_q;
-  reg     [     63:0]   written_q   [0:SWAPS-1];
-  reg     [      7:0]   poison_q    [0:SWAPS-1];
-  reg     [    511:0]   data_q      [0:SWAPS-1];
+  reg     [           63:0] written_q   [0:SWAPS-1];
+  reg     [            7:0] poison_q    [0:SWAPS-1];
+  reg     [          511:0] data_q      [0:SWAPS-1];
 
   // HEAD MATCH
-  reg     [  SWAPS-1:0] match;
-  reg     [IDX_W-1:0]   match_idx;
+  reg     [      SWAPS-1:0] match;
+  reg     [      IDX_W-1:0] match_idx;
 
   always @(*) begin
     match_idx = {IDX_W{1'b0}};
@@ -78,27 +78,27 @@ module bslc_sdat_swap #(
   // A write at the head may merge into an entry whose source read is done and
   // whose line has not been taken for its destination write, except the entry
   // picked this cycle, whose line is read out at this clock edge.
-  reg              cand_valid_q;
-  reg  [IDX_W-1:0] cand_idx_q;
+  reg             cand_valid_q;
+  reg [IDX_W-1:0] cand_idx_q;
 
   assign head_match = |match;
   assign head_open  = |(match & src_done_q & ~dest_sent_q) &&
                       !(cand_valid_q && cand_idx_q == match_idx);
-  assign head_idx   = match_idx;
+  assign head_idx = match_idx;
 
   // STAGE 3 BYTE ENABLES
   // A merge after the source read drops bytes aimed at a word that stays
   // poisoned and reports it, as an in-place merge does. The source read fills
   // only bytes that no merge has written.
-  wire [ 63:0] upd_written = written_q[upd_idx];
-  wire [  7:0] upd_poison = poison_q[upd_idx];
-  wire         upd_src_done = src_done_q[upd_idx];
-  reg  [  7:0] word_full;
-  reg  [  7:0] word_any;
-  reg  [  7:0] written_full;
-  reg  [ 63:0] merge_enable;
-  reg  [ 63:0] source_enable;
-  wire [  7:0] poison_left = upd_src_done ? (upd_poison & ~word_full) : 8'd0;
+  wire [63:0] upd_written = written_q[upd_idx];
+  wire [ 7:0] upd_poison = poison_q[upd_idx];
+  wire        upd_src_done = src_done_q[upd_idx];
+  reg  [ 7:0] word_full;
+  reg  [ 7:0] word_any;
+  reg  [ 7:0] written_full;
+  reg  [63:0] merge_enable;
+  reg  [63:0] source_enable;
+  wire [ 7:0] poison_left = upd_src_done ? (upd_poison & ~word_full) : 8'd0;
 
   always @(*) begin
     for (i = 0; i < 8; i = i + 1) begin
