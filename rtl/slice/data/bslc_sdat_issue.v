@@ -150,14 +150,15 @@ module bslc_sdat_issue #(
   // The head reads the array and its write-data slot whenever its location is
   // free, before the issue decision. The enables therefore come from flops and
   // short compares, and a read whose op does not issue is simply dropped.
-  // After a dropped read the write queue gets the port, so a head that waits
-  // for a response slot cannot keep queued writes from landing. A destination
-  // write takes the port ahead of the head, because its swap entry is
-  // released only when it lands.
+  // A waiting fill keeps the head from reading, so that the cycles taken by
+  // fills stay free for queued writes as before. After a dropped read the
+  // write queue gets the port, so a head that waits for a response slot cannot
+  // keep queued writes from landing. A destination write takes the port ahead
+  // of the head, because its swap entry is released only when it lands.
   wire hold = s3_refetch || rf_busy;
   reg  read_dropped_q;
-  assign ram_read = dq_head_valid && hd_ramrd && !hold && !port_full && !lock_any && !hd_dest &&
-                  !(read_dropped_q && wq_queued) && !dest_write;
+  assign ram_read = dq_head_valid && hd_ramrd && !hold && !cand_valid && !port_full && !lock_any &&
+                    !hd_dest && !(read_dropped_q && wq_queued) && !dest_write;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) read_dropped_q <= 1'b0;
