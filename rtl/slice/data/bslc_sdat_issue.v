@@ -150,14 +150,20 @@ module bslc_sdat_issue #(
   // The head reads the array and its write-data slot whenever its location is
   // free, before the issue decision. The enables therefore come from flops and
   // short compares, and a read whose op does not issue is simply dropped.
-  // A waiting fill keeps the head from reading, so that the cycles taken by
-  // fills stay free for queued writes as before. After a dropped read the
+  // A fill that is sure to issue keeps the head from reading, so that the
+  // cycles taken by fills stay free for queued writes. The response room for
+  // that test ignores this cycle's pop to stay on flops. After a dropped read the
   // write queue gets the port, so a head that waits for a response slot cannot
   // keep queued writes from landing. A destination write takes the port ahead
   // of the head, because its swap entry is released only when it lands.
   wire hold = s3_refetch || rf_busy;
-  reg  read_dropped_q;
-  assign ram_read = dq_head_valid && hd_ramrd && !hold && !cand_valid && !port_full && !lock_any &&
+  reg read_dropped_q;
+  wire [2:0] rsp_held = {2'd0, s1_valid && s1_op[BSLC_PW_RSP]} +
+                        {2'd0, s2_valid && s2_op[BSLC_PW_RSP]} +
+                        {2'd0, s3_valid && s3_op[BSLC_PW_RSP]};
+  wire rsp_room_early = ({1'b0, rsp_count} + {1'b0, rsp_held}) < BSLC_RSP_DEPTH[3:0];
+  wire fill_sure = cand_valid && !(cand_resp[1] && cand_merge) && (!cand_fwd || rsp_room_early);
+  assign ram_read = dq_head_valid && hd_ramrd && !hold && !fill_sure && !port_full && !lock_any &&
                     !hd_dest && !(read_dropped_q && wq_queued) && !dest_write;
 
   always @(posedge clk or negedge rst_n) begin
