@@ -790,6 +790,12 @@ module tb_sdat;
     if (t < 0 || where[l] < 0 || line_locked(l) || loc_mshr[where[l]]) return;
     dest = pick_loc();
     if (dest < 0 || dest == where[l]) return;
+    // An older queued op may still refetch a line with an injected double
+    // error, so the expected poison is taken once such ops have finished.
+    if (dbl_words[where[l]] != 0) begin
+      drain();
+      if (where[l] < 0 || line_locked(l) || loc_mshr[where[l]] || loc_mshr[dest]) return;
+    end
     capture(t, l);
     repeat ($urandom_range(2)) swap_write(t, rand_line(), rand_mask(), OKAY);
     move(t, dest);
