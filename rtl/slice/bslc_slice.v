@@ -70,16 +70,24 @@ module bslc_slice #(
     input          kc_key_slot,
     input  [127:0] kc_key,
     input          kc_epoch,
+    input          kc_trans_active,
     input          blk_init_done,
     output         sl_init_done,
 
+    // relocation status
+    output        sl_reloc_done,
+    output [10:0] sl_reloc_ptr,
+    output        sl_reloc_busy,
+    output        sl_loss,
+
     // configuration
-    // Relocation is not built yet, so its settings are not read.
+    // Key control refuses keys while rekeying is off, so the slice ignores it.
     /* verilator lint_off UNUSEDSIGNAL */
     input             cfg_rekey_en,
-    input [     15:0] cfg_reloc_period,
     /* verilator lint_on UNUSEDSIGNAL */
+    input [     15:0] cfg_reloc_period,
     input [16*15-1:0] cfg_part_cap_slice,
+    input             cfg_loss_clear,
 
     // events
     output             ev_hit_valid,
@@ -87,14 +95,21 @@ module bslc_slice #(
     output             ev_miss_valid,
     output [      3:0] ev_miss_part,
     output [16*15-1:0] occ,
-    output             ev_ecc_valid,
-    output             ev_ecc_uncorr,
-    output [      1:0] ev_ecc_array,
-    output [     15:0] ev_ecc_loc,
-    output             ev_ecc_line_valid,
-    output [     33:0] ev_ecc_line,
-    output [      7:0] ev_ecc_syndrome,
-    output             ev_ecc_refetch,
+    output             ev_tecc_valid,
+    output             ev_tecc_uncorr,
+    output [      1:0] ev_tecc_array,
+    output [     15:0] ev_tecc_loc,
+    output             ev_tecc_line_valid,
+    output [     33:0] ev_tecc_line,
+    output [      7:0] ev_tecc_syndrome,
+    output             ev_decc_valid,
+    output             ev_decc_uncorr,
+    output [      1:0] ev_decc_array,
+    output [     15:0] ev_decc_loc,
+    output             ev_decc_line_valid,
+    output [     33:0] ev_decc_line,
+    output [      7:0] ev_decc_syndrome,
+    output             ev_decc_refetch,
     output             ev_refetch_err,
     output             ev_wb_err,
     output             ev_poison_ovf,
@@ -116,8 +131,10 @@ module bslc_slice #(
   // CONTROL TO DATA
   wire [        4:0] sdat_in_wslot;
   wire               sctl_dop_valid;
-  wire [        2:0] sctl_dop_kind;
+  wire [        3:0] sctl_dop_kind;
   wire [       13:0] sctl_dop_loc;
+  wire [       13:0] sctl_dop_loc2;
+  wire [        3:0] sctl_dop_trk;
   wire [        4:0] sctl_dop_wslot;
   wire [        1:0] sctl_dop_port;
   wire [        6:0] sctl_dop_token;
@@ -146,23 +163,8 @@ module bslc_slice #(
   wire [WBTS*32-1:0] sdat_wbt_tag;
   wire               sdat_poison_add;
   wire [       31:0] sdat_poison_tag;
-
-  // EVENT SOURCES
-  wire               sctl_ev_ecc_valid;
-  wire               sctl_ev_ecc_uncorr;
-  wire [        1:0] sctl_ev_ecc_array;
-  wire [       15:0] sctl_ev_ecc_loc;
-  wire               sctl_ev_ecc_line_valid;
-  wire [       33:0] sctl_ev_ecc_line;
-  wire [        7:0] sctl_ev_ecc_syndrome;
-  wire               sdat_ev_ecc_valid;
-  wire               sdat_ev_ecc_uncorr;
-  wire [        1:0] sdat_ev_ecc_array;
-  wire [       15:0] sdat_ev_ecc_loc;
-  wire               sdat_ev_ecc_line_valid;
-  wire [       33:0] sdat_ev_ecc_line;
-  wire [        7:0] sdat_ev_ecc_syndrome;
-  wire               sdat_ev_ecc_refetch;
+  wire               sdat_reloc_done;
+  wire [        3:0] sdat_reloc_done_idx;
 
   // The control side needs only to know whether a write covers the whole line.
   wire               sl_wfull = &xsl_wmask;
@@ -187,12 +189,21 @@ module bslc_slice #(
       .kc_key_slot           (kc_key_slot),
       .kc_key                (kc_key),
       .kc_epoch              (kc_epoch),
+      .kc_trans_active       (kc_trans_active),
       .blk_init_done         (blk_init_done),
       .sl_init_done          (sl_init_done),
+      .sl_reloc_done         (sl_reloc_done),
+      .sl_reloc_ptr          (sl_reloc_ptr),
+      .sl_reloc_busy         (sl_reloc_busy),
+      .sl_loss               (sl_loss),
+      .cfg_reloc_period      (cfg_reloc_period),
       .cfg_part_cap_slice    (cfg_part_cap_slice),
+      .cfg_loss_clear        (cfg_loss_clear),
       .sctl_dop_valid        (sctl_dop_valid),
       .sctl_dop_kind         (sctl_dop_kind),
       .sctl_dop_loc          (sctl_dop_loc),
+      .sctl_dop_loc2         (sctl_dop_loc2),
+      .sctl_dop_trk          (sctl_dop_trk),
       .sctl_dop_wslot        (sctl_dop_wslot),
       .sctl_dop_port         (sctl_dop_port),
       .sctl_dop_token        (sctl_dop_token),
@@ -221,18 +232,20 @@ module bslc_slice #(
       .sdat_wbt_tag          (sdat_wbt_tag),
       .sdat_poison_add       (sdat_poison_add),
       .sdat_poison_tag       (sdat_poison_tag),
+      .sdat_reloc_done       (sdat_reloc_done),
+      .sdat_reloc_done_idx   (sdat_reloc_done_idx),
       .sctl_ev_hit_valid     (ev_hit_valid),
       .sctl_ev_hit_part      (ev_hit_part),
       .sctl_ev_miss_valid    (ev_miss_valid),
       .sctl_ev_miss_part     (ev_miss_part),
       .occ                   (occ),
-      .sctl_ev_ecc_valid     (sctl_ev_ecc_valid),
-      .sctl_ev_ecc_uncorr    (sctl_ev_ecc_uncorr),
-      .sctl_ev_ecc_array     (sctl_ev_ecc_array),
-      .sctl_ev_ecc_loc       (sctl_ev_ecc_loc),
-      .sctl_ev_ecc_line_valid(sctl_ev_ecc_line_valid),
-      .sctl_ev_ecc_line      (sctl_ev_ecc_line),
-      .sctl_ev_ecc_syndrome  (sctl_ev_ecc_syndrome),
+      .sctl_ev_tecc_valid     (ev_tecc_valid),
+      .sctl_ev_tecc_uncorr    (ev_tecc_uncorr),
+      .sctl_ev_tecc_array     (ev_tecc_array),
+      .sctl_ev_tecc_loc       (ev_tecc_loc),
+      .sctl_ev_tecc_line_valid(ev_tecc_line_valid),
+      .sctl_ev_tecc_line      (ev_tecc_line),
+      .sctl_ev_tecc_syndrome  (ev_tecc_syndrome),
       .sctl_ev_poison_ovf    (ev_poison_ovf)
   );
 
@@ -254,6 +267,8 @@ module bslc_slice #(
       .sctl_dop_valid        (sctl_dop_valid),
       .sctl_dop_kind         (sctl_dop_kind),
       .sctl_dop_loc          (sctl_dop_loc),
+      .sctl_dop_loc2         (sctl_dop_loc2),
+      .sctl_dop_trk          (sctl_dop_trk),
       .sctl_dop_wslot        (sctl_dop_wslot),
       .sctl_dop_port         (sctl_dop_port),
       .sctl_dop_token        (sctl_dop_token),
@@ -282,20 +297,22 @@ module bslc_slice #(
       .sdat_wbt_tag          (sdat_wbt_tag),
       .sdat_poison_add       (sdat_poison_add),
       .sdat_poison_tag       (sdat_poison_tag),
+      .sdat_reloc_done       (sdat_reloc_done),
+      .sdat_reloc_done_idx   (sdat_reloc_done_idx),
       .sl_rsp_valid          (sl_rsp_valid),
       .sl_rsp_meta           (sl_rsp_meta),
       .sl_rsp_data           (sl_rsp_data),
       .sl_rsp_ready          (sl_rsp_ready),
       .sl_ack_valid          (sl_ack_valid),
       .sl_ack_meta           (sl_ack_meta),
-      .sdat_ev_ecc_valid     (sdat_ev_ecc_valid),
-      .sdat_ev_ecc_uncorr    (sdat_ev_ecc_uncorr),
-      .sdat_ev_ecc_array     (sdat_ev_ecc_array),
-      .sdat_ev_ecc_loc       (sdat_ev_ecc_loc),
-      .sdat_ev_ecc_line_valid(sdat_ev_ecc_line_valid),
-      .sdat_ev_ecc_line      (sdat_ev_ecc_line),
-      .sdat_ev_ecc_syndrome  (sdat_ev_ecc_syndrome),
-      .sdat_ev_ecc_refetch   (sdat_ev_ecc_refetch),
+      .sdat_ev_ecc_valid     (ev_decc_valid),
+      .sdat_ev_ecc_uncorr    (ev_decc_uncorr),
+      .sdat_ev_ecc_array     (ev_decc_array),
+      .sdat_ev_ecc_loc       (ev_decc_loc),
+      .sdat_ev_ecc_line_valid(ev_decc_line_valid),
+      .sdat_ev_ecc_line      (ev_decc_line),
+      .sdat_ev_ecc_syndrome  (ev_decc_syndrome),
+      .sdat_ev_ecc_refetch   (ev_decc_refetch),
       .sdat_ev_refetch_err   (ev_refetch_err),
       .sdat_ev_wb_err        (ev_wb_err),
       .sdat_ev_fill_loss     (ev_fill_loss),
@@ -337,21 +354,6 @@ module bslc_slice #(
       .sl_m_rresp            (sl_m_rresp),
       .sl_m_rlast            (sl_m_rlast)
   );
-
-  // ECC EVENT MERGE
-  // One event leaves per cycle. Uncorrectable goes before corrected and the
-  // data array before the tags on a tie, and the other one of a pair is dropped.
-  wire sl_ecc_take_data = sdat_ev_ecc_valid &&
-      (sdat_ev_ecc_uncorr || !(sctl_ev_ecc_valid && sctl_ev_ecc_uncorr));
-
-  assign ev_ecc_valid      = sdat_ev_ecc_valid || sctl_ev_ecc_valid;
-  assign ev_ecc_uncorr     = sl_ecc_take_data ? sdat_ev_ecc_uncorr : sctl_ev_ecc_uncorr;
-  assign ev_ecc_array      = sl_ecc_take_data ? sdat_ev_ecc_array : sctl_ev_ecc_array;
-  assign ev_ecc_loc        = sl_ecc_take_data ? sdat_ev_ecc_loc : sctl_ev_ecc_loc;
-  assign ev_ecc_line_valid = sl_ecc_take_data ? sdat_ev_ecc_line_valid : sctl_ev_ecc_line_valid;
-  assign ev_ecc_line       = sl_ecc_take_data ? sdat_ev_ecc_line : sctl_ev_ecc_line;
-  assign ev_ecc_syndrome   = sl_ecc_take_data ? sdat_ev_ecc_syndrome : sctl_ev_ecc_syndrome;
-  assign ev_ecc_refetch    = sl_ecc_take_data && sdat_ev_ecc_refetch;
 
   // Maintenance is not built yet and never reports completion.
   assign sl_mnt_done       = 1'b0;

@@ -13,13 +13,15 @@ module tb_sctl_harness #(
   localparam int WD_LINES = 32;
   localparam int WATCHDOG = 20000;
 
-  localparam logic [2:0] DOP_RD_HIT = 3'd0;
-  localparam logic [2:0] DOP_WR_FULL = 3'd1;
-  localparam logic [2:0] DOP_WR_MERGE = 3'd2;
-  localparam logic [2:0] DOP_VICTIM_RD = 3'd3;
-  localparam logic [2:0] DOP_MSHR_LOAD = 3'd4;
-  localparam logic [2:0] DOP_WR_AROUND = 3'd5;
-  localparam logic [2:0] DOP_RD_ERR = 3'd6;
+  localparam logic [3:0] DOP_RD_HIT = 4'd0;
+  localparam logic [3:0] DOP_WR_FULL = 4'd1;
+  localparam logic [3:0] DOP_WR_MERGE = 4'd2;
+  localparam logic [3:0] DOP_VICTIM_RD = 4'd3;
+  localparam logic [3:0] DOP_MSHR_LOAD = 4'd4;
+  localparam logic [3:0] DOP_WR_AROUND = 4'd5;
+  localparam logic [3:0] DOP_RD_ERR = 4'd6;
+  localparam logic [3:0] DOP_SWAP_WR = 4'd7;
+  localparam logic [3:0] DOP_SWAP_RD = 4'd8;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -38,11 +40,22 @@ module tb_sctl_harness #(
   logic               kc_key_slot = 1'b0;
   logic [      127:0] kc_key = '0;
   logic               kc_epoch = 1'b0;
+  logic               kc_trans_active = 1'b0;
+  logic               sl_reloc_done;
+  logic [       10:0] sl_reloc_ptr;
+  logic               sl_reloc_busy;
+  logic               sl_loss;
+  logic [       15:0] cfg_reloc_period = 16'd64;
+  logic               cfg_loss_clear = 1'b0;
+  logic [       13:0] sctl_dop_loc2;
+  logic [        3:0] sctl_dop_trk;
+  logic               sdat_reloc_done = 1'b0;
+  logic [        3:0] sdat_reloc_done_idx = '0;
   logic               blk_init_done = 1'b0;
   logic               sl_init_done;
   logic [  16*15-1:0] cfg_part_cap_slice;
   logic               sctl_dop_valid;
-  logic [        2:0] sctl_dop_kind;
+  logic [        3:0] sctl_dop_kind;
   logic [       13:0] sctl_dop_loc;
   logic [        4:0] sctl_dop_wslot;
   logic [        1:0] sctl_dop_port;
@@ -105,12 +118,21 @@ module tb_sctl_harness #(
       .kc_key_slot           (kc_key_slot),
       .kc_key                (kc_key),
       .kc_epoch              (kc_epoch),
+      .kc_trans_active       (kc_trans_active),
       .blk_init_done         (blk_init_done),
       .sl_init_done          (sl_init_done),
+      .sl_reloc_done         (sl_reloc_done),
+      .sl_reloc_ptr          (sl_reloc_ptr),
+      .sl_reloc_busy         (sl_reloc_busy),
+      .sl_loss               (sl_loss),
+      .cfg_reloc_period      (cfg_reloc_period),
       .cfg_part_cap_slice    (cfg_part_cap_slice),
+      .cfg_loss_clear        (cfg_loss_clear),
       .sctl_dop_valid        (sctl_dop_valid),
       .sctl_dop_kind         (sctl_dop_kind),
       .sctl_dop_loc          (sctl_dop_loc),
+      .sctl_dop_loc2         (sctl_dop_loc2),
+      .sctl_dop_trk          (sctl_dop_trk),
       .sctl_dop_wslot        (sctl_dop_wslot),
       .sctl_dop_port         (sctl_dop_port),
       .sctl_dop_token        (sctl_dop_token),
@@ -139,18 +161,20 @@ module tb_sctl_harness #(
       .sdat_wbt_tag          (sdat_wbt_tag),
       .sdat_poison_add       (sdat_poison_add),
       .sdat_poison_tag       (sdat_poison_tag),
+      .sdat_reloc_done       (sdat_reloc_done),
+      .sdat_reloc_done_idx   (sdat_reloc_done_idx),
       .sctl_ev_hit_valid     (ev_hit_valid),
       .sctl_ev_hit_part      (ev_hit_part),
       .sctl_ev_miss_valid    (ev_miss_valid),
       .sctl_ev_miss_part     (ev_miss_part),
       .occ                   (occ),
-      .sctl_ev_ecc_valid     (ev_ecc_valid),
-      .sctl_ev_ecc_uncorr    (ev_ecc_uncorr),
-      .sctl_ev_ecc_array     (ev_ecc_array),
-      .sctl_ev_ecc_loc       (ev_ecc_loc),
-      .sctl_ev_ecc_line_valid(ev_ecc_line_valid),
-      .sctl_ev_ecc_line      (ev_ecc_line),
-      .sctl_ev_ecc_syndrome  (ev_ecc_syndrome),
+      .sctl_ev_tecc_valid     (ev_ecc_valid),
+      .sctl_ev_tecc_uncorr    (ev_ecc_uncorr),
+      .sctl_ev_tecc_array     (ev_ecc_array),
+      .sctl_ev_tecc_loc       (ev_ecc_loc),
+      .sctl_ev_tecc_line_valid(ev_ecc_line_valid),
+      .sctl_ev_tecc_line      (ev_ecc_line),
+      .sctl_ev_tecc_syndrome  (ev_ecc_syndrome),
       .sctl_ev_poison_ovf    (ev_poison_ovf)
   );
 
@@ -320,7 +344,7 @@ module tb_sctl_harness #(
 
   // DATA-SIDE MODEL STATE
   typedef struct {
-    logic [2:0]  kind;
+    logic [3:0]  kind;
     int          key;
     int          wslot;
     bit          lock;
@@ -411,7 +435,7 @@ module tb_sctl_harness #(
   end
 
   // COMMIT CHECKS
-  task automatic check_commit(int key, bit dop_v, logic [2:0] kind, int dop_loc, logic dop_dirty,
+  task automatic check_commit(int key, bit dop_v, logic [3:0] kind, int dop_loc, logic dop_dirty,
                               logic [1:0] resp, int dop_wslot, bit fetch_v, int fetch_loc,
                               bit install, bit fwd, bit merge, int mshr);
     automatic req_t r;

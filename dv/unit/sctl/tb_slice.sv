@@ -78,14 +78,25 @@ module tb_slice_smoke;
   logic             ev_miss_valid;
   logic [      3:0] ev_miss_part;
   logic [16*15-1:0] occ;
-  logic             ev_ecc_valid;
-  logic             ev_ecc_uncorr;
-  logic [      1:0] ev_ecc_array;
-  logic [     15:0] ev_ecc_loc;
-  logic             ev_ecc_line_valid;
-  logic [     33:0] ev_ecc_line;
-  logic [      7:0] ev_ecc_syndrome;
-  logic             ev_ecc_refetch;
+  logic             ev_tecc_valid;
+  logic             ev_tecc_uncorr;
+  logic [      1:0] ev_tecc_array;
+  logic [     15:0] ev_tecc_loc;
+  logic             ev_tecc_line_valid;
+  logic [     33:0] ev_tecc_line;
+  logic [      7:0] ev_tecc_syndrome;
+  logic             ev_decc_valid;
+  logic             ev_decc_uncorr;
+  logic [      1:0] ev_decc_array;
+  logic [     15:0] ev_decc_loc;
+  logic             ev_decc_line_valid;
+  logic [     33:0] ev_decc_line;
+  logic [      7:0] ev_decc_syndrome;
+  logic             ev_decc_refetch;
+  logic             sl_reloc_done;
+  logic [     10:0] sl_reloc_ptr;
+  logic             sl_reloc_busy;
+  logic             sl_loss;
   logic             ev_refetch_err;
   logic             ev_wb_err;
   logic             ev_poison_ovf;
@@ -152,24 +163,37 @@ module tb_slice_smoke;
       .kc_key_slot       (1'b0),
       .kc_key            (kc_key),
       .kc_epoch          (1'b0),
+      .kc_trans_active   (1'b0),
       .blk_init_done     (blk_init_done),
       .sl_init_done      (sl_init_done),
+      .sl_reloc_done     (sl_reloc_done),
+      .sl_reloc_ptr      (sl_reloc_ptr),
+      .sl_reloc_busy     (sl_reloc_busy),
+      .sl_loss           (sl_loss),
       .cfg_rekey_en      (1'b0),
       .cfg_reloc_period  (16'd64),
       .cfg_part_cap_slice(cap),
+      .cfg_loss_clear    (1'b0),
       .ev_hit_valid      (ev_hit_valid),
       .ev_hit_part       (ev_hit_part),
       .ev_miss_valid     (ev_miss_valid),
       .ev_miss_part      (ev_miss_part),
       .occ               (occ),
-      .ev_ecc_valid      (ev_ecc_valid),
-      .ev_ecc_uncorr     (ev_ecc_uncorr),
-      .ev_ecc_array      (ev_ecc_array),
-      .ev_ecc_loc        (ev_ecc_loc),
-      .ev_ecc_line_valid (ev_ecc_line_valid),
-      .ev_ecc_line       (ev_ecc_line),
-      .ev_ecc_syndrome   (ev_ecc_syndrome),
-      .ev_ecc_refetch    (ev_ecc_refetch),
+      .ev_tecc_valid     (ev_tecc_valid),
+      .ev_tecc_uncorr    (ev_tecc_uncorr),
+      .ev_tecc_array     (ev_tecc_array),
+      .ev_tecc_loc       (ev_tecc_loc),
+      .ev_tecc_line_valid(ev_tecc_line_valid),
+      .ev_tecc_line      (ev_tecc_line),
+      .ev_tecc_syndrome  (ev_tecc_syndrome),
+      .ev_decc_valid     (ev_decc_valid),
+      .ev_decc_uncorr    (ev_decc_uncorr),
+      .ev_decc_array     (ev_decc_array),
+      .ev_decc_loc       (ev_decc_loc),
+      .ev_decc_line_valid(ev_decc_line_valid),
+      .ev_decc_line      (ev_decc_line),
+      .ev_decc_syndrome  (ev_decc_syndrome),
+      .ev_decc_refetch   (ev_decc_refetch),
       .ev_refetch_err    (ev_refetch_err),
       .ev_wb_err         (ev_wb_err),
       .ev_poison_ovf     (ev_poison_ovf),

@@ -25,15 +25,27 @@ module bslc_sctl #(
     input          kc_key_slot,
     input  [127:0] kc_key,
     input          kc_epoch,
+    input          kc_trans_active,
     input          blk_init_done,
     output         sl_init_done,
 
+    // relocation status
+    output        sl_reloc_done,
+    output [10:0] sl_reloc_ptr,
+    output        sl_reloc_busy,
+    output        sl_loss,
+
+    // configuration
+    input [     15:0] cfg_reloc_period,
     input [16*15-1:0] cfg_part_cap_slice,
+    input             cfg_loss_clear,
 
     // data-op commit channel
     output        sctl_dop_valid,
-    output [ 2:0] sctl_dop_kind,
+    output [ 3:0] sctl_dop_kind,
     output [13:0] sctl_dop_loc,
+    output [13:0] sctl_dop_loc2,
+    output [ 3:0] sctl_dop_trk,
     output [ 4:0] sctl_dop_wslot,
     output [ 1:0] sctl_dop_port,
     output [ 6:0] sctl_dop_token,
@@ -66,6 +78,8 @@ module bslc_sctl #(
     input [WBTS*32-1:0] sdat_wbt_tag,
     input               sdat_poison_add,
     input [       31:0] sdat_poison_tag,
+    input               sdat_reloc_done,
+    input [        3:0] sdat_reloc_done_idx,
 
     // events
     output             sctl_ev_hit_valid,
@@ -73,13 +87,13 @@ module bslc_sctl #(
     output             sctl_ev_miss_valid,
     output [      3:0] sctl_ev_miss_part,
     output [16*15-1:0] occ,
-    output             sctl_ev_ecc_valid,
-    output             sctl_ev_ecc_uncorr,
-    output [      1:0] sctl_ev_ecc_array,
-    output [     15:0] sctl_ev_ecc_loc,
-    output             sctl_ev_ecc_line_valid,
-    output [     33:0] sctl_ev_ecc_line,
-    output [      7:0] sctl_ev_ecc_syndrome,
+    output             sctl_ev_tecc_valid,
+    output             sctl_ev_tecc_uncorr,
+    output [      1:0] sctl_ev_tecc_array,
+    output [     15:0] sctl_ev_tecc_loc,
+    output             sctl_ev_tecc_line_valid,
+    output [     33:0] sctl_ev_tecc_line,
+    output [      7:0] sctl_ev_tecc_syndrome,
     output             sctl_ev_poison_ovf
 );
 
@@ -732,7 +746,9 @@ module bslc_sctl #(
   );
 
   assign sctl_dop_valid     = dopq_out_valid && dopq_out[SCTL_Q_DOP_BIT];
-  assign sctl_dop_kind      = dopq_out[SCTL_Q_KIND_LSB+:3];
+  assign sctl_dop_kind      = {1'b0, dopq_out[SCTL_Q_KIND_LSB+:3]};
+  assign sctl_dop_loc2      = 14'd0;
+  assign sctl_dop_trk       = 4'd0;
   assign sctl_dop_loc       = dopq_out[SCTL_Q_LOC_LSB+:14];
   assign sctl_dop_wslot     = dopq_out[SCTL_Q_WSLOT_LSB+:5];
   assign sctl_dop_port      = dopq_out[SCTL_Q_PORT_LSB+:2];
@@ -783,6 +799,31 @@ module bslc_sctl #(
       .occ         (occ)
   );
 
+  // LOST DIRTY DATA
+  // A new loss wins over a clear in the same cycle, so no event is missed.
+  reg sctl_loss_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sctl_loss_q <= 1'b0;
+    end else if (sctl_ev_poison_ovf || (sctl_ecc_valid_s8 && sctl_ecc_uncorr_s8)) begin
+      sctl_loss_q <= 1'b1;
+    end else if (cfg_loss_clear) begin
+      sctl_loss_q <= 1'b0;
+    end
+  end
+
+  assign sl_loss = sctl_loss_q;
+
+  // RELOCATION STATUS
+  // The relocation engine is not present yet, so a transition never ends.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire sctl_reloc_unused = kc_trans_active ^ (^cfg_reloc_period) ^ sdat_reloc_done ^
+      (^sdat_reloc_done_idx);
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign sl_reloc_done = 1'b0;
+  assign sl_reloc_ptr  = 11'd0;
+  assign sl_reloc_busy = 1'b0;
+
   // EVENTS
   // The line address of a tag error is rebuilt from the tag and this slice's
   // number, which folds back into the two lowest bits.
@@ -798,12 +839,12 @@ module bslc_sctl #(
   assign sctl_ev_hit_part       = sctl_req_s8[BSLC_REQ_PART_LSB+:BSLC_PART_W];
   assign sctl_ev_miss_valid     = sctl_ev_miss_s8;
   assign sctl_ev_miss_part      = sctl_req_s8[BSLC_REQ_PART_LSB+:BSLC_PART_W];
-  assign sctl_ev_ecc_valid      = sctl_ecc_valid_s8;
-  assign sctl_ev_ecc_uncorr     = sctl_ecc_uncorr_s8;
-  assign sctl_ev_ecc_array      = BSLC_ARR_TAG;
-  assign sctl_ev_ecc_loc        = {{(12 - ROW_W) {1'b0}}, sctl_ecc_bank_s8, sctl_ecc_row_s8};
-  assign sctl_ev_ecc_line_valid = sctl_ecc_line_valid_s8;
-  assign sctl_ev_ecc_line       = {sctl_ecc_tag_s8, sctl_ecc_la_low};
-  assign sctl_ev_ecc_syndrome   = {1'b0, sctl_ecc_syndrome_s8};
+  assign sctl_ev_tecc_valid      = sctl_ecc_valid_s8;
+  assign sctl_ev_tecc_uncorr     = sctl_ecc_uncorr_s8;
+  assign sctl_ev_tecc_array      = BSLC_ARR_TAG;
+  assign sctl_ev_tecc_loc        = {{(12 - ROW_W) {1'b0}}, sctl_ecc_bank_s8, sctl_ecc_row_s8};
+  assign sctl_ev_tecc_line_valid = sctl_ecc_line_valid_s8;
+  assign sctl_ev_tecc_line       = {sctl_ecc_tag_s8, sctl_ecc_la_low};
+  assign sctl_ev_tecc_syndrome   = {1'b0, sctl_ecc_syndrome_s8};
 
 endmodule
