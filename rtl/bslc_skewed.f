@@ -23,7 +23,11 @@ rtl/idf/bslc_idf.v
 rtl/slice/ctrl/bslc_sctl_dopq.v
 rtl/common/bslc_secded_enc.v
 rtl/common/bslc_secded_dec.v
+rtl/slice/ctrl/bslc_sctl_issue.v
+rtl/slice/ctrl/bslc_sctl_pipe.v
+rtl/slice/ctrl/bslc_sctl_reloc.v
 rtl/slice/ctrl/bslc_sctl_lookup.v
+rtl/slice/ctrl/bslc_sctl_decide.v
 rtl/slice/ctrl/bslc_sctl_mshr.v
 rtl/slice/ctrl/bslc_sctl_occ.v
 rtl/slice/ctrl/bslc_sctl_poison.v

@@ -13,7 +13,11 @@ rtl/slice/ctrl/bslc_sctl_poison.v
 rtl/slice/ctrl/bslc_sctl_prng.v
 rtl/slice/ctrl/bslc_sctl_dopq.v
 rtl/slice/ctrl/bslc_sctl_occ.v
+rtl/slice/ctrl/bslc_sctl_issue.v
+rtl/slice/ctrl/bslc_sctl_pipe.v
+rtl/slice/ctrl/bslc_sctl_reloc.v
 rtl/slice/ctrl/bslc_sctl_lookup.v
+rtl/slice/ctrl/bslc_sctl_decide.v
 rtl/slice/ctrl/bslc_sctl.v
 dv/checkers/bslc_fifo_chk.sv
 dv/checkers/bslc_sctl_chk.sv

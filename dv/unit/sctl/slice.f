@@ -15,7 +15,11 @@ rtl/slice/ctrl/bslc_sctl_poison.v
 rtl/slice/ctrl/bslc_sctl_prng.v
 rtl/slice/ctrl/bslc_sctl_dopq.v
 rtl/slice/ctrl/bslc_sctl_occ.v
+rtl/slice/ctrl/bslc_sctl_issue.v
+rtl/slice/ctrl/bslc_sctl_pipe.v
+rtl/slice/ctrl/bslc_sctl_reloc.v
 rtl/slice/ctrl/bslc_sctl_lookup.v
+rtl/slice/ctrl/bslc_sctl_decide.v
 rtl/slice/ctrl/bslc_sctl.v
 rtl/slice/data/bslc_sdat.v
 rtl/slice/data/bslc_sdat_dopq.v

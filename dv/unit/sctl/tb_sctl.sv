@@ -270,6 +270,11 @@ module tb_sctl_harness #(
   slot_t         slots                   [   16]          [ROWS];
   int            res_way                 [logic   [31:0]];
   bit            poisoned                [logic   [31:0]];
+  bit            loss_m = 1'b0;
+  bit            loss_arm = 1'b0;
+  longint        loss_from = 0;
+  longint        q_pushed = 0;
+  longint        q_popped = 0;
   mshr_t         mshr_m                  [MSHRS];
   req_t          outstanding             [int];
   int            line_order              [logic   [31:0]] [   $];
@@ -475,10 +480,11 @@ module tb_sctl_harness #(
       if (dop_dirty != slots[way][row].dirty) fail($sformatf("hit dirty %0d wrong", dop_dirty));
       if (r.write) slots[way][row].dirty = 1'b1;
       if (r.write && r.full) poisoned.delete(r.tag);
-    end else if (poisoned.exists(r.tag) && !(r.write && r.full)) begin
+    end else if ((poisoned.exists(r.tag) || (loss_m && q_popped >= loss_from)) &&
+                 !(r.write && r.full)) begin
       model_misses++;
       if (!dop_v || kind != DOP_RD_ERR || resp != 2'd2 || fetch_v)
-        fail($sformatf("poisoned line %h not answered with an error", r.tag));
+        fail($sformatf("poisoned or lost line %h not answered with an error", r.tag));
       else if (sctl_dop_write !== r.write)
         fail($sformatf("error answer for %h has write flag %b", r.tag, sctl_dop_write));
     end else if (r.alloc) begin
@@ -590,10 +596,18 @@ module tb_sctl_harness #(
       if (dut.sctl_raw_stall && dut.sctl_v_s4) raw_stall_cycles++;
       if (int'(dut.retry_count) > max_retry) max_retry = int'(dut.retry_count);
       if (dut.sctl_v_s8 && dut.sctl_act_s8 == 2'd2) squashes++;
-      if (dut.sctl_v_s7_q && dut.dopq_lock_s7) lock_retries++;
+      if (dut.sctl_v_s7 && dut.dopq_lock_s7) lock_retries++;
       poison_overflows += int'(ev_poison_ovf);
-      if (dut.sctl_dop_avail_q < 2 && !dut.sctl_in_empty) dop_credit_stalls++;
-      if (dut.sctl_v_s7_q && dut.u_lookup.lk_act_retry && !dut.u_lookup.lk_has_victim)
+      // The flag rises a cycle after the event and is seen from the next S7,
+      // so it applies to entries pushed from the second cycle on.
+      q_pushed += int'(dut.sctl_q1_valid_s8) + int'(dut.sctl_q2_valid_s8);
+      if (loss_arm && !loss_m) begin
+        loss_m = 1'b1;
+        loss_from = q_pushed;
+      end
+      loss_arm = ev_poison_ovf || (ev_ecc_valid && ev_ecc_uncorr);
+      if (dut.u_issue.issue_dop_avail_q < 2 && !dut.u_issue.issue_in_empty) dop_credit_stalls++;
+      if (dut.sctl_v_s7 && dut.u_decide.lk_act_retry && !dut.u_decide.lk_has_victim)
         no_victim_retries++;
       if (ev_ecc_valid) begin
         last_ecc_line = ev_ecc_line;
@@ -636,6 +650,7 @@ module tb_sctl_harness #(
                      sctl_dop_resp, int'(sctl_dop_wslot), sctl_fetch_valid, int'(sctl_fetch_loc),
                      sctl_fetch_install, sctl_fetch_fwd, sctl_fetch_merge, int'(sctl_fetch_mshr));
       end
+      if (sctl_dop_valid || sctl_fetch_valid) q_popped++;
 
       // Data-op queue of the data side.
       if (sctl_dop_valid) begin
@@ -784,6 +799,17 @@ module tb_sctl_harness #(
   endtask
 
   // HELPERS
+  task automatic clear_loss();
+    @(posedge clk);
+    cfg_loss_clear <= 1'b1;
+    @(posedge clk);
+    cfg_loss_clear <= 1'b0;
+    @(posedge clk);
+    loss_m = 1'b0;
+    loss_arm = 1'b0;
+    if (sl_loss) fail("loss flag did not clear");
+  endtask
+
   task automatic wait_idle(int limit = 50000);
     int n = 0;
     while ((send_q.size() > 0 || outstanding.size() > 0 || fetches.size() > 0 || dut.mshr_valid != 0 ||
@@ -949,6 +975,16 @@ module tb_sctl_harness #(
     enqueue(0, 1, 0, 4'd6, 32'h0006_1008);
     wait_idle();
 
+    // Lost dirty data: misses other than full-line writes answer with an
+    // error until the flag is cleared, and hits are still served.
+    if (!sl_loss) fail("table overflow did not raise the loss flag");
+    enqueue(1, 1, 0, 4'd6, 32'h0006_1009);
+    enqueue(1, 1, 1, 4'd6, 32'h0006_100A);
+    enqueue(0, 1, 0, 4'd6, 32'h0006_100A);
+    enqueue(0, 0, 0, 4'd6, 32'h0006_100B);
+    wait_idle();
+    clear_loss();
+
     // A key loaded into the next slot leaves lookups under the current one alone.
     @(posedge clk);
     kc_key_valid <= 1'b1;
@@ -1002,6 +1038,12 @@ module tb_sctl_harness #(
     wait_idle();
     if (ecc_uncorr_events != 1) fail($sformatf("%0d uncorrectable tag events", ecc_uncorr_events));
     if (last_ecc_line_valid) fail("uncorrectable tag event claims a line address");
+    if (!sl_loss) fail("uncorrectable tag error did not raise the loss flag");
+    enqueue(0, 1, 0, 4'd2, x);
+    wait_idle();
+    clear_loss();
+    enqueue(0, 1, 0, 4'd2, x);
+    wait_idle();
 
     // Partition cap: an over-cap fill replaces its own line among the candidates.
     cfg_part_cap_slice[15*9+:15] = 15'd1;
@@ -1097,6 +1139,10 @@ module tb_sctl_harness #(
     outstanding.delete();
     line_order.delete();
     poisoned.delete();
+    loss_m = 1'b0;
+    loss_arm = 1'b0;
+    q_pushed = 0;
+    q_popped = 0;
     res_way.delete();
     free_keys.delete();
     for (int k = 0; k < 512; k++) free_keys.push_back(k);

@@ -109,13 +109,8 @@ module bslc_sctl #(
   localparam ROW_W = $clog2(ROWS);
   localparam ROWS_W = 16 * ROW_W;
   localparam ST_W = BSLC_TE_W_SKEW + BSLC_TE_CHECK_W;
-  localparam S4_W = SCTL_OP_W + 2 * ROWS_W;
   localparam [31:0] LAST_ROW_WORD = ROWS - 1;
   localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_WORD[ROW_W-1:0];
-  localparam [6:0] MSHR_CREDITS = MSHRS;
-  localparam [6:0] WBT_CREDITS = WBTS - 1;  // one kept for the failed-fill write-out
-  localparam [6:0] DOP_CREDITS = BSLC_DOP_DEPTH;
-  localparam [5:0] RETRY_CREDITS = RETRY_DEPTH;
 
   integer b;
 
@@ -157,274 +152,169 @@ module bslc_sctl #(
 
   assign sl_init_done = sctl_init_done_q;
 
-  // INPUT FIFO
-  wire                 sctl_in_empty;
-  wire [SCTL_IN_W-1:0] sctl_in_head;
-  // Status outputs kept for the bound checker.
+  reg sctl_loss_q;
+
+  // Status kept for the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                 sctl_in_full;
-  wire [          4:0] sctl_in_count;
-  wire                 sctl_idf_a_valid;
-  wire                 sctl_idf_b_valid;
-  wire                 sctl_s4_full;
-  wire                 mshr_free_any;
-  wire [          5:0] retry_count;
+  wire       mshr_free_any;
+  wire [5:0] retry_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ISSUE
+  wire                 sctl_take_pass;
+  wire                 sctl_take_replay;
   wire                 sctl_take_demand;
+  wire                 sctl_take_reloc;
+  wire                 sctl_take_any;
+  wire [SCTL_OP_W-1:0] sctl_op_s0;
+  wire [         31:0] sctl_tag_s0;
 
-  bslc_fifo #(
-      .WIDTH(SCTL_IN_W),
-      .DEPTH(BSLC_SLICE_REQ_DEPTH)
-  ) u_in_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (xsl_req_valid),
-      .push_data({xsl_wfull, sdat_in_wslot, xsl_req}),
-      .pop      (sctl_take_demand),
-      .pop_data (sctl_in_head),
-      .empty    (sctl_in_empty),
-      .full     (sctl_in_full),
-      .count    (sctl_in_count)
+  wire                 sctl_v_i1;
+  wire                 sctl_v_i2;
+  wire                 sctl_v_i3;
+  wire [          2:0] sctl_s4_count;
+  // S4 state kept for the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 sctl_v_s4;
+  wire                 sctl_s4_go;
+  wire [SCTL_OP_W-1:0] sctl_op_s4;
+  wire [SCTL_OP_W-1:0] sctl_op_s5;
+  wire [   ROWS_W-1:0] sctl_rows_s4;
+  wire                 sctl_raw_stall;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 sctl_v_s5;
+  wire                 sctl_v_s6;
+  wire                 sctl_v_s7;
+  wire                 sctl_v_s8;
+  wire [          4:0] sctl_dopq_count;
+
+  wire                 mshr_pass_req;
+  wire [          5:0] mshr_pass_idx;
+  wire [         31:0] mshr_pass_line;
+  wire                 retry_sel_valid;
+  wire [          4:0] retry_sel_slot;
+  wire [         47:0] retry_sel_req;
+  wire [          4:0] retry_sel_wslot;
+  wire                 retry_sel_wfull;
+  wire                 reloc_req;
+  wire                 reloc_overdue;
+  wire                 reloc_capture;
+  wire [          3:0] reloc_trk;
+  wire [         31:0] reloc_tag;
+  wire [          3:0] reloc_part;
+  wire [    ROW_W-1:0] reloc_row;
+
+  wire                 sctl_mshr_ret_s8;
+  wire                 sctl_wbt_ret_s8;
+  wire [          1:0] sctl_dop_ret_s8;
+  wire                 sctl_retry_ret_s8;
+  wire [          1:0] mshr_release_count;
+
+  bslc_sctl_issue #(
+      .MSHRS      (MSHRS),
+      .WBTS       (WBTS),
+      .RETRY_DEPTH(RETRY_DEPTH),
+      .ROW_W      (ROW_W)
+  ) u_issue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .xsl_req_valid     (xsl_req_valid),
+      .xsl_req           (xsl_req),
+      .xsl_wfull         (xsl_wfull),
+      .sdat_in_wslot     (sdat_in_wslot),
+      .sl_req_credit     (sl_req_credit),
+      .run_enable        (sctl_init_done_q && blk_init_done),
+      .v_i1              (sctl_v_i1),
+      .v_i2              (sctl_v_i2),
+      .v_i3              (sctl_v_i3),
+      .s4_count          (sctl_s4_count),
+      .v_s5              (sctl_v_s5),
+      .v_s6              (sctl_v_s6),
+      .v_s7              (sctl_v_s7),
+      .v_s8              (sctl_v_s8),
+      .dopq_count        (sctl_dopq_count),
+      .mshr_pass_req     (mshr_pass_req),
+      .mshr_pass_idx     (mshr_pass_idx),
+      .mshr_pass_line    (mshr_pass_line),
+      .retry_sel_valid   (retry_sel_valid),
+      .retry_sel_slot    (retry_sel_slot),
+      .retry_sel_req     (retry_sel_req),
+      .retry_sel_wslot   (retry_sel_wslot),
+      .retry_sel_wfull   (retry_sel_wfull),
+      .reloc_req         (reloc_req),
+      .reloc_overdue     (reloc_overdue),
+      .reloc_capture     (reloc_capture),
+      .reloc_trk         (reloc_trk),
+      .reloc_tag         (reloc_tag),
+      .reloc_part        (reloc_part),
+      .reloc_row         (reloc_row),
+      .mshr_ret_s8       (sctl_mshr_ret_s8),
+      .wbt_ret_s8        (sctl_wbt_ret_s8),
+      .dop_ret_s8        (sctl_dop_ret_s8),
+      .retry_ret_s8      (sctl_retry_ret_s8),
+      .mshr_release_count(mshr_release_count),
+      .sdat_wbt_credit   (sdat_wbt_credit),
+      .sdat_dop_credit   (sdat_dop_credit),
+      .take_pass         (sctl_take_pass),
+      .take_replay       (sctl_take_replay),
+      .take_demand       (sctl_take_demand),
+      .take_reloc        (sctl_take_reloc),
+      .take_any          (sctl_take_any),
+      .op_s0             (sctl_op_s0),
+      .tag_s0            (sctl_tag_s0)
   );
 
-  // The credit leaves one cycle after the pop, from a flop, so that no path
-  // runs from the S4 hazard logic to the crossbar.
-  reg sctl_req_credit_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sctl_req_credit_q <= 1'b0;
-    end else begin
-      sctl_req_credit_q <= sctl_take_demand;
-    end
-  end
+  // PIPELINE
+  // Only the line and partition of the S6 op feed the lock compares.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SCTL_OP_W-1:0] sctl_op_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SCTL_OP_W-1:0] sctl_op_s7;
+  wire [   ROWS_W-1:0] sctl_rows_s5;
+  wire [   ROWS_W-1:0] sctl_rows_s6;
+  wire [   ROWS_W-1:0] sctl_rows_s7;
+  wire [   ROWS_W-1:0] sctl_rows_s8;
+  wire [         15:0] sctl_epoch_s7;
+  wire [ SCTL_PTR_W-1:0] reloc_ptr;
+  wire [ SCTL_PTR_W-1:0] reloc_ptr_next;
 
-  assign sl_req_credit = sctl_req_credit_q;
-
-  // STAGE VALIDS
-  reg sctl_v_i1_q;
-  reg sctl_v_i2_q;
-  reg sctl_v_i3_q;
-  reg sctl_v_s5_q;
-  reg sctl_v_s6_q;
-  reg sctl_v_s7_q;
-  wire sctl_v_s8;
-  wire [2:0] sctl_s4_count;
-  wire sctl_s4_go;
-
-  // CREDITS
-  reg [6:0] sctl_mshr_avail_q;
-  reg [6:0] sctl_wbt_avail_q;
-  reg [6:0] sctl_dop_avail_q;
-  reg [5:0] sctl_retry_avail_q;
-  wire [4:0] sctl_dopq_count;
-
-  // S0 ARBITRATION
-  // A candidate that lacks credits blocks the ones below it, so an MSHR freed
-  // while the oldest ready retry entry waits is kept for that entry.
-  wire [3:0] sctl_idf_occ = {3'd0, sctl_v_i1_q} + {3'd0, sctl_v_i2_q} + {3'd0, sctl_v_i3_q} +
-      {1'b0, sctl_s4_count} - {3'd0, sctl_s4_go};
-  wire [4:0] sctl_inflight = {4'd0, sctl_v_i1_q} + {4'd0, sctl_v_i2_q} + {4'd0, sctl_v_i3_q} +
-      {2'd0, sctl_s4_count} + {4'd0, sctl_v_s5_q} + {4'd0, sctl_v_s6_q} + {4'd0, sctl_v_s7_q} +
-      {4'd0, sctl_v_s8};
-  wire       sctl_space = (sctl_idf_occ < SCTL_S4_DEPTH) &&
-      (({1'b0, sctl_dopq_count} + {1'b0, sctl_inflight} + 6'd2) <= SCTL_Q_DEPTH);
-  wire       sctl_credits = (sctl_mshr_avail_q != 7'd0) && (sctl_wbt_avail_q != 7'd0) &&
-      (sctl_dop_avail_q >= 7'd2);
-  wire sctl_run = sctl_init_done_q && blk_init_done && sctl_space;
-
-  wire mshr_pass_req;
-  wire [5:0] mshr_pass_idx;
-  wire [31:0] mshr_pass_line;
-  wire retry_sel_valid;
-  wire [4:0] retry_sel_slot;
-  wire [47:0] retry_sel_req;
-  wire [4:0] retry_sel_wslot;
-  wire retry_sel_wfull;
-
-  wire sctl_take_pass = sctl_run && mshr_pass_req;
-  wire sctl_take_replay = sctl_run && !mshr_pass_req && retry_sel_valid && sctl_credits;
-  assign sctl_take_demand = sctl_run && !mshr_pass_req && !retry_sel_valid && !sctl_in_empty &&
-      sctl_credits && (sctl_retry_avail_q != 6'd0);
-  wire sctl_take_any = sctl_take_pass || sctl_take_replay || sctl_take_demand;
-  wire sctl_take_reserve = sctl_take_replay || sctl_take_demand;
-
-  reg [SCTL_OP_W-1:0] sctl_op_s0;
-  always @* begin
-    sctl_op_s0 = {SCTL_OP_W{1'b0}};
-    if (mshr_pass_req) begin
-      sctl_op_s0[SCTL_OP_SRC_LSB+:2]                           = SCTL_SRC_PASS;
-      sctl_op_s0[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]               = mshr_pass_idx;
-      sctl_op_s0[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W] = mshr_pass_line;
-    end else if (retry_sel_valid) begin
-      sctl_op_s0[SCTL_OP_SRC_LSB+:2]             = SCTL_SRC_REPLAY;
-      sctl_op_s0[SCTL_OP_REF_LSB+:SCTL_OP_REF_W] = {1'b0, retry_sel_slot};
-      sctl_op_s0[SCTL_OP_REQ_LSB+:BSLC_REQ_W]    = retry_sel_req;
-      sctl_op_s0[SCTL_OP_WSLOT_LSB+:5]           = retry_sel_wslot;
-      sctl_op_s0[SCTL_OP_WFULL_BIT]              = retry_sel_wfull;
-    end else begin
-      sctl_op_s0[SCTL_OP_SRC_LSB+:2]  = SCTL_SRC_DEMAND;
-      sctl_op_s0[SCTL_OP_WFULL_BIT:0] = sctl_in_head;
-    end
-  end
-
-  wire [31:0] sctl_tag_s0 = sctl_op_s0[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
-
-  // I1-I3 IDF
-  reg  [SCTL_OP_W-1:0] sctl_op_i1_q;
-  reg  [SCTL_OP_W-1:0] sctl_op_i2_q;
-  reg  [SCTL_OP_W-1:0] sctl_op_i3_q;
-  wire [   ROWS_W-1:0] sctl_rows_a_i3;
-  wire [   ROWS_W-1:0] sctl_rows_b_i3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sctl_v_i1_q <= 1'b0;
-      sctl_v_i2_q <= 1'b0;
-      sctl_v_i3_q <= 1'b0;
-    end else begin
-      sctl_v_i1_q <= sctl_take_any;
-      sctl_v_i2_q <= sctl_v_i1_q;
-      sctl_v_i3_q <= sctl_v_i2_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    sctl_op_i1_q <= sctl_op_s0;
-    sctl_op_i2_q <= sctl_op_i1_q;
-    sctl_op_i3_q <= sctl_op_i2_q;
-  end
-
-  bslc_idf #(
-      .LANES   (BSLC_IDF_LANES_SKEW),
-      .ROWS_OUT(16),
-      .ROW_W   (ROW_W)
-  ) u_idf_a (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .key      (sctl_key_a_q),
-      .in_valid (sctl_take_any),
-      .in_tag   (sctl_tag_s0),
-      .out_valid(sctl_idf_a_valid),
-      .out_rows (sctl_rows_a_i3)
+  bslc_sctl_pipe #(
+      .ROW_W(ROW_W)
+  ) u_pipe (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .take_any       (sctl_take_any),
+      .op_s0          (sctl_op_s0),
+      .tag_s0         (sctl_tag_s0),
+      .key_a          (sctl_key_a_q),
+      .key_b          (sctl_key_b_q),
+      .kc_epoch       (kc_epoch),
+      .kc_trans_active(kc_trans_active),
+      .reloc_ptr_next (reloc_ptr_next),
+      .v_i1           (sctl_v_i1),
+      .v_i2           (sctl_v_i2),
+      .v_i3           (sctl_v_i3),
+      .s4_count       (sctl_s4_count),
+      .v_s4           (sctl_v_s4),
+      .s4_go          (sctl_s4_go),
+      .v_s5           (sctl_v_s5),
+      .v_s6           (sctl_v_s6),
+      .v_s7           (sctl_v_s7),
+      .op_s4          (sctl_op_s4),
+      .op_s5          (sctl_op_s5),
+      .op_s6          (sctl_op_s6),
+      .op_s7          (sctl_op_s7),
+      .rows_s4        (sctl_rows_s4),
+      .rows_s5        (sctl_rows_s5),
+      .rows_s6        (sctl_rows_s6),
+      .rows_s7        (sctl_rows_s7),
+      .rows_s8        (sctl_rows_s8),
+      .epoch_s7       (sctl_epoch_s7),
+      .raw_stall      (sctl_raw_stall)
   );
 
-  bslc_idf #(
-      .LANES   (BSLC_IDF_LANES_SKEW),
-      .ROWS_OUT(16),
-      .ROW_W   (ROW_W)
-  ) u_idf_b (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .key      (sctl_key_b_q),
-      .in_valid (sctl_take_any),
-      .in_tag   (sctl_tag_s0),
-      .out_valid(sctl_idf_b_valid),
-      .out_rows (sctl_rows_b_i3)
-  );
-
-  // S4 BUFFER
-  // The IDF cannot stall, so ops leaving I3 wait here while S4 holds.
-  wire            sctl_s4_empty;
-  wire [S4_W-1:0] sctl_s4_head;
-
-  bslc_fifo #(
-      .WIDTH(S4_W),
-      .DEPTH(SCTL_S4_DEPTH)
-  ) u_s4_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (sctl_v_i3_q),
-      .push_data({sctl_rows_b_i3, sctl_rows_a_i3, sctl_op_i3_q}),
-      .pop      (sctl_s4_go),
-      .pop_data (sctl_s4_head),
-      .empty    (sctl_s4_empty),
-      .full     (sctl_s4_full),
-      .count    (sctl_s4_count)
-  );
-
-  wire                 sctl_v_s4 = !sctl_s4_empty;
-  wire [SCTL_OP_W-1:0] sctl_op_s4 = sctl_s4_head[SCTL_OP_W-1:0];
-  wire [   ROWS_W-1:0] sctl_rows_a_s4 = sctl_s4_head[SCTL_OP_W+:ROWS_W];
-  wire [   ROWS_W-1:0] sctl_rows_b_s4 = sctl_s4_head[SCTL_OP_W+ROWS_W+:ROWS_W];
-
-  // S4 ROW SELECT
-  // Relocation is not built yet and no transition runs, so every bank takes
-  // the current-key row. The pointer compare stays in place for it.
-  wire                 sctl_reloc_active = 1'b0;
-  wire [    ROW_W-1:0] sctl_reloc_ptr = {ROW_W{1'b0}};
-  wire [   ROWS_W-1:0] sctl_rows_cur_s4 = kc_epoch ? sctl_rows_b_s4 : sctl_rows_a_s4;
-  wire [   ROWS_W-1:0] sctl_rows_next_s4 = kc_epoch ? sctl_rows_a_s4 : sctl_rows_b_s4;
-  reg  [   ROWS_W-1:0] sctl_rows_s4;
-  reg  [         15:0] sctl_epoch_s4;
-
-  always @* begin
-    for (b = 0; b < 16; b = b + 1) begin
-      if (sctl_reloc_active && (sctl_rows_cur_s4[ROW_W*b+:ROW_W] < sctl_reloc_ptr)) begin
-        sctl_rows_s4[ROW_W*b+:ROW_W] = sctl_rows_next_s4[ROW_W*b+:ROW_W];
-        sctl_epoch_s4[b]             = !kc_epoch;
-      end else begin
-        sctl_rows_s4[ROW_W*b+:ROW_W] = sctl_rows_cur_s4[ROW_W*b+:ROW_W];
-        sctl_epoch_s4[b]             = kc_epoch;
-      end
-    end
-  end
-
-  // S4 RAW CHECK
-  // The tag read is issued from S5. An op at S7 writes at the end of its S8,
-  // the edge on which an op leaving S4 now would read, so S5-S7 is the window.
-  reg [SCTL_OP_W-1:0] sctl_op_s5_q;
-  reg [SCTL_OP_W-1:0] sctl_op_s6_q;
-  reg [SCTL_OP_W-1:0] sctl_op_s7_q;
-  reg [   ROWS_W-1:0] sctl_rows_s5_q;
-  reg [   ROWS_W-1:0] sctl_rows_s6_q;
-  reg [   ROWS_W-1:0] sctl_rows_s7_q;
-  reg [   ROWS_W-1:0] sctl_rows_s8_q;
-  reg [         15:0] sctl_epoch_s5_q;
-  reg [         15:0] sctl_epoch_s6_q;
-  reg [         15:0] sctl_epoch_s7_q;
-  reg                 sctl_raw_stall;
-
-  always @* begin
-    sctl_raw_stall = 1'b0;
-    for (b = 0; b < 16; b = b + 1) begin
-      if ((sctl_v_s5_q && (sctl_rows_s5_q[ROW_W*b+:ROW_W] == sctl_rows_s4[ROW_W*b+:ROW_W])) ||
-          (sctl_v_s6_q && (sctl_rows_s6_q[ROW_W*b+:ROW_W] == sctl_rows_s4[ROW_W*b+:ROW_W])) ||
-          (sctl_v_s7_q && (sctl_rows_s7_q[ROW_W*b+:ROW_W] == sctl_rows_s4[ROW_W*b+:ROW_W]))) begin
-        sctl_raw_stall = 1'b1;
-      end
-    end
-  end
-
-  assign sctl_s4_go = sctl_v_s4 && !sctl_raw_stall;
-
-  // S5-S7 STAGES
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sctl_v_s5_q <= 1'b0;
-      sctl_v_s6_q <= 1'b0;
-      sctl_v_s7_q <= 1'b0;
-    end else begin
-      sctl_v_s5_q <= sctl_s4_go;
-      sctl_v_s6_q <= sctl_v_s5_q;
-      sctl_v_s7_q <= sctl_v_s6_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    sctl_op_s5_q    <= sctl_op_s4;
-    sctl_op_s6_q    <= sctl_op_s5_q;
-    sctl_op_s7_q    <= sctl_op_s6_q;
-    sctl_rows_s5_q  <= sctl_rows_s4;
-    sctl_rows_s6_q  <= sctl_rows_s5_q;
-    sctl_rows_s7_q  <= sctl_rows_s6_q;
-    sctl_rows_s8_q  <= sctl_rows_s7_q;
-    sctl_epoch_s5_q <= sctl_epoch_s4;
-    sctl_epoch_s6_q <= sctl_epoch_s5_q;
-    sctl_epoch_s7_q <= sctl_epoch_s6_q;
-  end
-
-  wire [31:0] sctl_tag_s6 = sctl_op_s6_q[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
-  wire [3:0] sctl_part_s6 = sctl_op_s6_q[SCTL_OP_REQ_LSB+BSLC_REQ_PART_LSB+:BSLC_PART_W];
+  wire [31:0] sctl_tag_s6 = sctl_op_s6[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
+  wire [3:0] sctl_part_s6 = sctl_op_s6[SCTL_OP_REQ_LSB+BSLC_REQ_PART_LSB+:BSLC_PART_W];
 
   // S6 CAP CHECK
   reg sctl_over_cap_s7_q;
@@ -438,15 +328,26 @@ module bslc_sctl #(
   end
 
   // TAG BANKS
+  // Each bank keeps an owner record beside its tags, the valid bit and
+  // partition of the last write to a location, so that occupancy stays
+  // exact when a stored entry is later found uncorrectable.
   wire [          16*ST_W-1:0] sctl_rdata_s7;
+  wire [  16*SCTL_OWNER_W-1:0] sctl_owner_s7;
   wire [                 15:0] sctl_tag_we_s8;
   wire [16*BSLC_TE_W_SKEW-1:0] sctl_tag_entry_s8;
+  wire [  16*SCTL_OWNER_W-1:0] sctl_owner_s8;
+  wire [  16*SCTL_OWNER_W-1:0] sctl_owner_new_s8;
 
   genvar g;
   generate
     for (g = 0; g < 16; g = g + 1) begin : g_bank
       wire [ BSLC_TE_W_SKEW-1:0] bank_entry = sctl_tag_entry_s8[BSLC_TE_W_SKEW*g+:BSLC_TE_W_SKEW];
       wire [BSLC_TE_CHECK_W-1:0] bank_check;
+      wire [  SCTL_OWNER_W-1:0] bank_owner = {
+        bank_entry[BSLC_TE_VALID_BIT], bank_entry[BSLC_TE_PART_LSB+:BSLC_PART_W]
+      };
+
+      assign sctl_owner_new_s8[SCTL_OWNER_W*g+:SCTL_OWNER_W] = bank_owner;
 
       bslc_secded_enc #(
           .DATA_W (BSLC_TE_W_SKEW),
@@ -459,8 +360,10 @@ module bslc_sctl #(
       // The all-zero word is a valid codeword of an invalid entry.
       wire bank_we = sctl_init_busy_q || sctl_tag_we_s8[g];
       wire [ROW_W-1:0] bank_waddr = sctl_init_busy_q ? sctl_init_row_q :
-          sctl_rows_s8_q[ROW_W*g+:ROW_W];
+          sctl_rows_s8[ROW_W*g+:ROW_W];
       wire [ST_W-1:0] bank_wdata = sctl_init_busy_q ? {ST_W{1'b0}} : {bank_check, bank_entry};
+      wire [SCTL_OWNER_W-1:0] bank_owner_wdata = sctl_init_busy_q ? {SCTL_OWNER_W{1'b0}} :
+          bank_owner;
 
       bslc_ram_1r1w #(
           .WIDTH(ST_W),
@@ -470,9 +373,22 @@ module bslc_sctl #(
           .we   (bank_we),
           .waddr(bank_waddr),
           .wdata(bank_wdata),
-          .re   (sctl_v_s5_q),
-          .raddr(sctl_rows_s5_q[ROW_W*g+:ROW_W]),
+          .re   (sctl_v_s5),
+          .raddr(sctl_rows_s5[ROW_W*g+:ROW_W]),
           .rdata(sctl_rdata_s7[ST_W*g+:ST_W])
+      );
+
+      bslc_ram_1r1w #(
+          .WIDTH(SCTL_OWNER_W),
+          .DEPTH(ROWS)
+      ) u_owner_ram (
+          .clk  (clk),
+          .we   (bank_we),
+          .waddr(bank_waddr),
+          .wdata(bank_owner_wdata),
+          .re   (sctl_v_s5),
+          .raddr(sctl_rows_s5[ROW_W*g+:ROW_W]),
+          .rdata(sctl_owner_s7[SCTL_OWNER_W*g+:SCTL_OWNER_W])
       );
     end
   endgenerate
@@ -484,7 +400,6 @@ module bslc_sctl #(
   wire [        5:0] mshr_free_idx;
   wire [  MSHRS-1:0] mshr_valid;
   wire [MSHRS*2-1:0] mshr_gen;
-  wire [        1:0] mshr_release_count;
   wire [   WBTS-1:0] wbt_match_s7;
   wire [ WBTS*2-1:0] wbt_gen;
   wire               retry_match_s7;
@@ -495,6 +410,18 @@ module bslc_sctl #(
   wire               dopq_lock_s7;
   wire [        7:0] poison_match_s7;
   wire [        7:0] prng_bits;
+  wire [  ROW_W-1:0] reloc_probe_row;
+  wire               mshr_row_busy;
+  wire [       15:0] trk_line_match_s7;
+  wire [       15:0] trk_loc_match_s7;
+  wire [       15:0] trk_loc_lock_s7;
+  wire [       15:0] stop_vec_s7;
+  wire [       10:0] stop_row_s7;
+  wire [       15:0] trk_dirty;
+  wire [  ROW_W-1:0] reloc_cap_row;
+  wire [       15:0] trk_busy;
+  wire [       15:0] trk_line_lock;
+  wire [       31:0] trk_gen;
 
   // COMMIT RECORD
   wire [       47:0] sctl_req_s8;
@@ -504,10 +431,6 @@ module bslc_sctl #(
   wire [        1:0] sctl_act_s8;
   wire               sctl_ev_hit_s8;
   wire               sctl_ev_miss_s8;
-  wire               sctl_occ_inc_s8;
-  wire [        3:0] sctl_occ_inc_part_s8;
-  wire [       15:0] sctl_occ_dec_s8;
-  wire [       63:0] sctl_occ_dec_part_s8;
   wire               sctl_mshr_alloc_s8;
   wire [        5:0] sctl_mshr_idx_s8;
   wire [        3:0] sctl_mshr_way_s8;
@@ -515,14 +438,14 @@ module bslc_sctl #(
   wire               sctl_mshr_install_s8;
   wire               sctl_pass_release_s8;
   wire               sctl_q1_valid_s8;
-  wire [       82:0] sctl_q1_s8;
+  wire [SCTL_Q_W-1:0] sctl_q1_s8;
   wire               sctl_q2_valid_s8;
-  wire [       82:0] sctl_q2_s8;
+  wire [SCTL_Q_W-1:0] sctl_q2_s8;
   wire               sctl_retry_push_s8;
   wire               sctl_retry_new_s8;
   wire [        4:0] sctl_retry_slot_s8;
-  wire [        1:0] sctl_hold_kind_s8;
-  wire [        5:0] sctl_hold_idx_s8;
+  wire [        2:0] sctl_hold_kind_s8;
+  wire [       10:0] sctl_hold_idx_s8;
   wire [        1:0] sctl_hold_gen_s8;
   wire               sctl_retry_leave_s8;
   wire               sctl_poison_clear_s8;
@@ -534,10 +457,12 @@ module bslc_sctl #(
   wire [        6:0] sctl_ecc_syndrome_s8;
   wire               sctl_ecc_line_valid_s8;
   wire [       31:0] sctl_ecc_tag_s8;
-  wire               sctl_mshr_ret_s8;
-  wire               sctl_wbt_ret_s8;
-  wire [        1:0] sctl_dop_ret_s8;
-  wire               sctl_retry_ret_s8;
+  wire               sctl_cap_commit_s8;
+  wire [       15:0] sctl_cap_vec_s8;
+  wire               sctl_move_commit_s8;
+  wire               sctl_move_fail_s8;
+  wire               sctl_swap_wr_s8;
+  wire [        3:0] sctl_swap_wr_trk_s8;
 
   bslc_sctl_mshr #(
       .MSHRS(MSHRS),
@@ -561,7 +486,7 @@ module bslc_sctl #(
       .mshr_pass_line      (mshr_pass_line),
       .mshr_pass_take      (sctl_take_pass),
       .mshr_cmp_tag_s6     (sctl_tag_s6),
-      .mshr_cmp_rows_s6    (sctl_rows_s6_q),
+      .mshr_cmp_rows_s6    (sctl_rows_s6),
       .mshr_line_match_s7  (mshr_line_match_s7),
       .mshr_loc_match_s7   (mshr_loc_match_s7),
       .mshr_loc_lock_s7    (mshr_loc_lock_s7),
@@ -569,6 +494,8 @@ module bslc_sctl #(
       .mshr_pick_excl_idx  (sctl_mshr_idx_s8),
       .mshr_free_any       (mshr_free_any),
       .mshr_free_idx       (mshr_free_idx),
+      .mshr_probe_row      (reloc_probe_row),
+      .mshr_row_busy       (mshr_row_busy),
       .mshr_valid          (mshr_valid),
       .mshr_gen            (mshr_gen),
       .mshr_release_count  (mshr_release_count)
@@ -616,11 +543,16 @@ module bslc_sctl #(
       .mshr_gen               (mshr_gen),
       .wbt_valid              (sdat_wbt_valid),
       .wbt_gen                (wbt_gen),
+      .trk_busy               (trk_busy),
+      .trk_line_lock          (trk_line_lock),
+      .trk_gen                (trk_gen),
+      .kc_trans_active        (kc_trans_active),
+      .reloc_ptr              (reloc_ptr),
       .retry_cmp_tag_s6       (sctl_tag_s6),
       .retry_match_s7         (retry_match_s7),
       .retry_match_slot_s7    (retry_match_slot_s7),
       .retry_match_gen_s7     (retry_match_gen_s7),
-      .retry_s7_slot          (sctl_op_s7_q[SCTL_OP_REF_LSB+:5]),
+      .retry_s7_slot          (sctl_op_s7[SCTL_OP_REF_LSB+:5]),
       .retry_s7_behind_waiting(retry_behind_waiting_s7),
       .retry_pick_excl_valid  (sctl_v_s8),
       .retry_pick_excl_slot   (sctl_retry_slot_s8),
@@ -642,6 +574,7 @@ module bslc_sctl #(
       .poison_overflow  (sctl_ev_poison_ovf)
   );
 
+  // The draw follows the current key, so it takes the new key at the flip.
   bslc_sctl_prng #(
       .BITS(8)
   ) u_prng (
@@ -652,22 +585,81 @@ module bslc_sctl #(
       .prng_bits(prng_bits)
   );
 
-  // S7 LOOKUP AND S8 RECORD
-  bslc_sctl_lookup #(
+  // RELOCATION
+  bslc_sctl_reloc #(
+      .ROWS (ROWS),
+      .ROW_W(ROW_W)
+  ) u_reloc (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .kc_trans_active    (kc_trans_active),
+      .cfg_reloc_period   (cfg_reloc_period),
+      .take_demand        (sctl_take_demand),
+      .reloc_req          (reloc_req),
+      .reloc_overdue      (reloc_overdue),
+      .reloc_capture      (reloc_capture),
+      .reloc_trk          (reloc_trk),
+      .reloc_tag          (reloc_tag),
+      .reloc_part         (reloc_part),
+      .reloc_row          (reloc_row),
+      .reloc_take         (sctl_take_reloc),
+      .reloc_probe_row    (reloc_probe_row),
+      .mshr_row_busy      (mshr_row_busy),
+      .cap_commit_s8      (sctl_cap_commit_s8),
+      .cap_vec_s8         (sctl_cap_vec_s8),
+      .cap_entry_s8       (sctl_tag_entry_s8),
+      .move_commit_s8     (sctl_move_commit_s8),
+      .move_fail_s8       (sctl_move_fail_s8),
+      .move_trk_s8        (sctl_ref_s8[3:0]),
+      .move_bank_s8       (sctl_mshr_way_s8),
+      .move_row_s8        (sctl_mshr_row_s8),
+      .swap_wr_s8         (sctl_swap_wr_s8),
+      .swap_wr_trk_s8     (sctl_swap_wr_trk_s8),
+      .sdat_reloc_done    (sdat_reloc_done),
+      .sdat_reloc_done_idx(sdat_reloc_done_idx),
+      .cmp_tag_s6         (sctl_tag_s6),
+      .cmp_rows_s6        (sctl_rows_s6),
+      .trk_line_match_s7  (trk_line_match_s7),
+      .trk_loc_match_s7   (trk_loc_match_s7),
+      .trk_loc_lock_s7    (trk_loc_lock_s7),
+      .stop_vec_s7        (stop_vec_s7),
+      .stop_row_s7        (stop_row_s7),
+      .trk_dirty          (trk_dirty),
+      .cap_row            (reloc_cap_row),
+      .trk_busy           (trk_busy),
+      .trk_line_lock      (trk_line_lock),
+      .trk_gen            (trk_gen),
+      .reloc_ptr          (reloc_ptr),
+      .reloc_ptr_next     (reloc_ptr_next),
+      .sl_reloc_done      (sl_reloc_done),
+      .sl_reloc_busy      (sl_reloc_busy)
+  );
+
+  assign sl_reloc_ptr = reloc_ptr;
+
+  // S7 DECISION AND S8 RECORD
+  bslc_sctl_decide #(
       .ROW_W(ROW_W),
       .MSHRS(MSHRS),
       .WBTS (WBTS)
-  ) u_lookup (
+  ) u_decide (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .lk_valid_s7            (sctl_v_s7_q),
-      .lk_op_s7               (sctl_op_s7_q),
-      .lk_rows_s7             (sctl_rows_s7_q),
-      .lk_epoch_s7            (sctl_epoch_s7_q),
+      .lk_valid_s7            (sctl_v_s7),
+      .lk_op_s7               (sctl_op_s7),
+      .lk_rows_s7             (sctl_rows_s7),
+      .lk_epoch_s7            (sctl_epoch_s7),
+      .lk_owner_s7            (sctl_owner_s7),
+      .kc_epoch               (kc_epoch),
+      .loss                   (sctl_loss_q),
       .lk_rdata_s7            (sctl_rdata_s7),
+      .mshr_loc_lock_s7       (mshr_loc_lock_s7),
+      .trk_loc_lock_s7        (trk_loc_lock_s7),
+      .stop_vec_s7            (stop_vec_s7),
+      .over_cap_s7            (sctl_over_cap_s7_q),
+      .prng_bits              (prng_bits),
       .mshr_line_match_s7     (mshr_line_match_s7),
       .mshr_loc_match_s7      (mshr_loc_match_s7),
-      .mshr_loc_lock_s7       (mshr_loc_lock_s7),
       .mshr_gen               (mshr_gen),
       .mshr_free_idx          (mshr_free_idx),
       .wbt_match_s7           (wbt_match_s7),
@@ -679,8 +671,12 @@ module bslc_sctl #(
       .retry_free_slot        (retry_free_slot),
       .dopq_lock_s7           (dopq_lock_s7),
       .poison_match_s7        (poison_match_s7),
-      .over_cap_s7            (sctl_over_cap_s7_q),
-      .prng_bits              (prng_bits),
+      .trk_line_match_s7      (trk_line_match_s7),
+      .trk_loc_match_s7       (trk_loc_match_s7),
+      .trk_gen                (trk_gen),
+      .trk_dirty              (trk_dirty),
+      .cap_row                (reloc_cap_row),
+      .stop_row_s7            (stop_row_s7),
       .sctl_valid_s8          (sctl_v_s8),
       .sctl_req_s8            (sctl_req_s8),
       .sctl_wslot_s8          (sctl_wslot_s8),
@@ -691,10 +687,7 @@ module bslc_sctl #(
       .sctl_ev_miss_s8        (sctl_ev_miss_s8),
       .sctl_tag_we_s8         (sctl_tag_we_s8),
       .sctl_tag_entry_s8      (sctl_tag_entry_s8),
-      .sctl_occ_inc_s8        (sctl_occ_inc_s8),
-      .sctl_occ_inc_part_s8   (sctl_occ_inc_part_s8),
-      .sctl_occ_dec_s8        (sctl_occ_dec_s8),
-      .sctl_occ_dec_part_s8   (sctl_occ_dec_part_s8),
+      .sctl_owner_s8          (sctl_owner_s8),
       .sctl_mshr_alloc_s8     (sctl_mshr_alloc_s8),
       .sctl_mshr_idx_s8       (sctl_mshr_idx_s8),
       .sctl_mshr_way_s8       (sctl_mshr_way_s8),
@@ -724,12 +717,18 @@ module bslc_sctl #(
       .sctl_mshr_ret_s8       (sctl_mshr_ret_s8),
       .sctl_wbt_ret_s8        (sctl_wbt_ret_s8),
       .sctl_dop_ret_s8        (sctl_dop_ret_s8),
-      .sctl_retry_ret_s8      (sctl_retry_ret_s8)
+      .sctl_retry_ret_s8      (sctl_retry_ret_s8),
+      .sctl_cap_commit_s8     (sctl_cap_commit_s8),
+      .sctl_cap_vec_s8        (sctl_cap_vec_s8),
+      .sctl_move_commit_s8    (sctl_move_commit_s8),
+      .sctl_move_fail_s8      (sctl_move_fail_s8),
+      .sctl_swap_wr_s8        (sctl_swap_wr_s8),
+      .sctl_swap_wr_trk_s8    (sctl_swap_wr_trk_s8)
   );
 
   // S8 DATA-OP QUEUE
-  wire        dopq_out_valid;
-  wire [82:0] dopq_out;
+  wire                dopq_out_valid;
+  wire [SCTL_Q_W-1:0] dopq_out;
 
   bslc_sctl_dopq u_dopq (
       .clk             (clk),
@@ -746,10 +745,10 @@ module bslc_sctl #(
   );
 
   assign sctl_dop_valid     = dopq_out_valid && dopq_out[SCTL_Q_DOP_BIT];
-  assign sctl_dop_kind      = {1'b0, dopq_out[SCTL_Q_KIND_LSB+:3]};
-  assign sctl_dop_loc2      = 14'd0;
-  assign sctl_dop_trk       = 4'd0;
+  assign sctl_dop_kind      = dopq_out[SCTL_Q_KIND_LSB+:SCTL_Q_KIND_W];
   assign sctl_dop_loc       = dopq_out[SCTL_Q_LOC_LSB+:14];
+  assign sctl_dop_loc2      = dopq_out[SCTL_Q_LOC2_LSB+:14];
+  assign sctl_dop_trk       = dopq_out[SCTL_Q_TRK_LSB+:4];
   assign sctl_dop_wslot     = dopq_out[SCTL_Q_WSLOT_LSB+:5];
   assign sctl_dop_port      = dopq_out[SCTL_Q_PORT_LSB+:2];
   assign sctl_dop_token     = dopq_out[SCTL_Q_TOKEN_LSB+:7];
@@ -770,38 +769,18 @@ module bslc_sctl #(
   assign sctl_fetch_merge   = dopq_out[SCTL_Q_MERGE_BIT];
   assign sctl_fetch_part    = dopq_out[SCTL_Q_PART_LSB+:4];
 
-  // CREDIT COUNTERS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sctl_mshr_avail_q  <= MSHR_CREDITS;
-      sctl_wbt_avail_q   <= WBT_CREDITS;
-      sctl_dop_avail_q   <= DOP_CREDITS;
-      sctl_retry_avail_q <= RETRY_CREDITS;
-    end else begin
-      sctl_mshr_avail_q <= sctl_mshr_avail_q - {6'd0, sctl_take_reserve} + {6'd0, sctl_mshr_ret_s8} +
-          {5'd0, mshr_release_count};
-      sctl_wbt_avail_q <= sctl_wbt_avail_q - {6'd0, sctl_take_reserve} + {6'd0, sctl_wbt_ret_s8} +
-          {6'd0, sdat_wbt_credit};
-      sctl_dop_avail_q <= sctl_dop_avail_q - {5'd0, sctl_take_reserve, 1'b0} + {5'd0, sctl_dop_ret_s8} +
-          {6'd0, sdat_dop_credit};
-      sctl_retry_avail_q <= sctl_retry_avail_q - {5'd0, sctl_take_demand} + {5'd0, sctl_retry_ret_s8};
-    end
-  end
-
   // OCCUPANCY
   bslc_sctl_occ u_occ (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .occ_inc     (sctl_occ_inc_s8),
-      .occ_inc_part(sctl_occ_inc_part_s8),
-      .occ_dec     (sctl_occ_dec_s8),
-      .occ_dec_part(sctl_occ_dec_part_s8),
-      .occ         (occ)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .occ_we (sctl_tag_we_s8),
+      .occ_old(sctl_owner_s8),
+      .occ_new(sctl_owner_new_s8),
+      .occ    (occ)
   );
 
   // LOST DIRTY DATA
   // A new loss wins over a clear in the same cycle, so no event is missed.
-  reg sctl_loss_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sctl_loss_q <= 1'b0;
@@ -814,16 +793,6 @@ module bslc_sctl #(
 
   assign sl_loss = sctl_loss_q;
 
-  // RELOCATION STATUS
-  // The relocation engine is not present yet, so a transition never ends.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire sctl_reloc_unused = kc_trans_active ^ (^cfg_reloc_period) ^ sdat_reloc_done ^
-      (^sdat_reloc_done_idx);
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign sl_reloc_done = 1'b0;
-  assign sl_reloc_ptr  = 11'd0;
-  assign sl_reloc_busy = 1'b0;
-
   // EVENTS
   // The line address of a tag error is rebuilt from the tag and this slice's
   // number, which folds back into the two lowest bits.
@@ -835,10 +804,10 @@ module bslc_sctl #(
     end
   end
 
-  assign sctl_ev_hit_valid      = sctl_ev_hit_s8;
-  assign sctl_ev_hit_part       = sctl_req_s8[BSLC_REQ_PART_LSB+:BSLC_PART_W];
-  assign sctl_ev_miss_valid     = sctl_ev_miss_s8;
-  assign sctl_ev_miss_part      = sctl_req_s8[BSLC_REQ_PART_LSB+:BSLC_PART_W];
+  assign sctl_ev_hit_valid       = sctl_ev_hit_s8;
+  assign sctl_ev_hit_part        = sctl_req_s8[BSLC_REQ_PART_LSB+:BSLC_PART_W];
+  assign sctl_ev_miss_valid      = sctl_ev_miss_s8;
+  assign sctl_ev_miss_part       = sctl_req_s8[BSLC_REQ_PART_LSB+:BSLC_PART_W];
   assign sctl_ev_tecc_valid      = sctl_ecc_valid_s8;
   assign sctl_ev_tecc_uncorr     = sctl_ecc_uncorr_s8;
   assign sctl_ev_tecc_array      = BSLC_ARR_TAG;

@@ -4,12 +4,12 @@ module bslc_sctl_dopq (
     input rst_n,
 
     input        dopq_push_first,
-    input [82:0] dopq_first,
+    input [101:0] dopq_first,
     input        dopq_push_second,
-    input [82:0] dopq_second,
+    input [101:0] dopq_second,
 
     output        dopq_out_valid,
-    output [82:0] dopq_out,
+    output [101:0] dopq_out,
     output [ 4:0] dopq_count,
 
     // entries that will allocate a writeback tracker lock their line already

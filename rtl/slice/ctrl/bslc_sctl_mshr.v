@@ -40,6 +40,10 @@ module bslc_sctl_mshr #(
     output       mshr_free_any,
     output [5:0] mshr_free_idx,
 
+    // installing MSHRs in the row that relocation waits on, two cycles late
+    input  [ROW_W-1:0] mshr_probe_row,
+    output             mshr_row_busy,
+
     // holder state for retry readiness
     output [  MSHRS-1:0] mshr_valid,
     output [MSHRS*2-1:0] mshr_gen,
@@ -151,6 +155,24 @@ module bslc_sctl_mshr #(
   assign mshr_line_match_s7 = mshr_line_match_q;
   assign mshr_loc_match_s7  = mshr_loc_match_q;
   assign mshr_loc_lock_s7   = mshr_loc_lock_q;
+
+  // ROW PROBE
+  reg [MSHRS-1:0] mshr_in_row_q;
+  reg             mshr_row_busy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_in_row_q   <= {MSHRS{1'b0}};
+      mshr_row_busy_q <= 1'b0;
+    end else begin
+      for (m = 0; m < MSHRS; m = m + 1) begin
+        mshr_in_row_q[m] <= mshr_valid_q[m] && mshr_install_q[m] && (mshr_row_q[m] == mshr_probe_row);
+      end
+      mshr_row_busy_q <= |mshr_in_row_q;
+    end
+  end
+
+  assign mshr_row_busy = mshr_row_busy_q;
 
   // FREE PICK
   reg [MSHRS-1:0] mshr_free_vec;

@@ -1,12 +1,12 @@
-// Per-partition occupancy counters of one slice.
+// Per-partition occupancy counters of one slice, kept from the owner record of each location.
 module bslc_sctl_occ (
     input clk,
     input rst_n,
 
-    input        occ_inc,
-    input [ 3:0] occ_inc_part,
-    input [15:0] occ_dec,       // one removed line per bank
-    input [63:0] occ_dec_part,
+    // tag writes at S8, with the owner each location had and the one it gets
+    input [     15:0] occ_we,
+    input [16*5-1:0]  occ_old,
+    input [16*5-1:0]  occ_new,
 
     output [16*15-1:0] occ
 );
@@ -21,12 +21,18 @@ module bslc_sctl_occ (
   integer p;
   integer b;
 
+  // An owner record is a valid bit above a partition number.
+  reg [4:0] occ_inc_count[0:BSLC_PARTS-1];
   reg [4:0] occ_dec_count[0:BSLC_PARTS-1];
   always @* begin
     for (p = 0; p < BSLC_PARTS; p = p + 1) begin
+      occ_inc_count[p] = 5'd0;
       occ_dec_count[p] = 5'd0;
       for (b = 0; b < 16; b = b + 1) begin
-        if (occ_dec[b] && (occ_dec_part[4*b+:4] == p[3:0])) begin
+        if (occ_we[b] && (occ_new[5*b+:5] == {1'b1, p[3:0]})) begin
+          occ_inc_count[p] = occ_inc_count[p] + 5'd1;
+        end
+        if (occ_we[b] && (occ_old[5*b+:5] == {1'b1, p[3:0]})) begin
           occ_dec_count[p] = occ_dec_count[p] + 5'd1;
         end
       end
@@ -40,8 +46,7 @@ module bslc_sctl_occ (
       end
     end else begin
       for (p = 0; p < BSLC_PARTS; p = p + 1) begin
-        occ_count_q[p] <= occ_count_q[p] +
-            {{(BSLC_OCC_W - 1) {1'b0}}, occ_inc && (occ_inc_part == p[3:0])} -
+        occ_count_q[p] <= occ_count_q[p] + {{(BSLC_OCC_W - 5) {1'b0}}, occ_inc_count[p]} -
             {{(BSLC_OCC_W - 5) {1'b0}}, occ_dec_count[p]};
       end
     end

@@ -14,8 +14,8 @@ module bslc_sctl_retry #(
     input [47:0] retry_push_req,
     input [ 4:0] retry_push_wslot,
     input        retry_push_wfull,
-    input [ 1:0] retry_push_hold_kind,
-    input [ 5:0] retry_push_hold_idx,
+    input [ 2:0] retry_push_hold_kind,
+    input [10:0] retry_push_hold_idx,
     input [ 1:0] retry_push_hold_gen,
     input        retry_squash,
     input [ 4:0] retry_squash_slot,
@@ -35,6 +35,11 @@ module bslc_sctl_retry #(
     input [MSHRS*2-1:0] mshr_gen,
     input [   WBTS-1:0] wbt_valid,
     input [ WBTS*2-1:0] wbt_gen,
+    input [       15:0] trk_busy,
+    input [       15:0] trk_line_lock,
+    input [       31:0] trk_gen,
+    input               kc_trans_active,
+    input [       10:0] reloc_ptr,
 
     // line match at S6, youngest match at S7
     input  [31:0] retry_cmp_tag_s6,
@@ -67,8 +72,8 @@ module bslc_sctl_retry #(
   reg [DEPTH-1:0] retry_inflight_q;
   reg [DEPTH-1:0] retry_ready_q;
   reg [DEPTH-1:0] retry_older_q[0:DEPTH-1];  // bit j set when entry j is older
-  reg [1:0] retry_hold_kind_q[0:DEPTH-1];
-  reg [5:0] retry_hold_idx_q[0:DEPTH-1];
+  reg [SCTL_HOLD_KIND_W-1:0] retry_hold_kind_q[0:DEPTH-1];
+  reg [SCTL_HOLD_IDX_W-1:0] retry_hold_idx_q[0:DEPTH-1];
   reg [1:0] retry_hold_gen_q[0:DEPTH-1];
   reg [1:0] retry_gen_q[0:DEPTH-1];  // steps each time the slot is taken
   reg [47:0] retry_req_q[0:DEPTH-1];
@@ -90,12 +95,19 @@ module bslc_sctl_retry #(
           (retry_gen_q[retry_hold_idx_q[i][4:0]] == retry_hold_gen_q[i]);
       case (retry_hold_kind_q[i])
         SCTL_HOLD_MSHR:
-        retry_held[i] = mshr_valid[retry_hold_idx_q[i]] &&
-            (mshr_gen[2*retry_hold_idx_q[i]+:2] == retry_hold_gen_q[i]);
+        retry_held[i] = mshr_valid[retry_hold_idx_q[i][5:0]] &&
+            (mshr_gen[2*retry_hold_idx_q[i][5:0]+:2] == retry_hold_gen_q[i]);
         SCTL_HOLD_WBT:
-        retry_held[i] = wbt_valid[retry_hold_idx_q[i]] &&
-            (wbt_gen[2*retry_hold_idx_q[i]+:2] == retry_hold_gen_q[i]);
+        retry_held[i] = wbt_valid[retry_hold_idx_q[i][5:0]] &&
+            (wbt_gen[2*retry_hold_idx_q[i][5:0]+:2] == retry_hold_gen_q[i]);
         SCTL_HOLD_ENTRY: retry_held[i] = retry_entry_held[i];
+        SCTL_HOLD_TRK_LINE:
+        retry_held[i] = trk_line_lock[retry_hold_idx_q[i][3:0]] &&
+            (trk_gen[2*retry_hold_idx_q[i][3:0]+:2] == retry_hold_gen_q[i]);
+        SCTL_HOLD_TRK_FREE:
+        retry_held[i] = trk_busy[retry_hold_idx_q[i][3:0]] &&
+            (trk_gen[2*retry_hold_idx_q[i][3:0]+:2] == retry_hold_gen_q[i]);
+        SCTL_HOLD_ROW: retry_held[i] = kc_trans_active && (reloc_ptr == retry_hold_idx_q[i]);
         default: retry_held[i] = 1'b0;
       endcase
     end
@@ -135,7 +147,7 @@ module bslc_sctl_retry #(
       for (i = 0; i < DEPTH; i = i + 1) begin
         retry_older_q[i]     <= {DEPTH{1'b0}};
         retry_hold_kind_q[i] <= SCTL_HOLD_NONE;
-        retry_hold_idx_q[i]  <= 6'd0;
+        retry_hold_idx_q[i]  <= {SCTL_HOLD_IDX_W{1'b0}};
         retry_hold_gen_q[i]  <= 2'd0;
         retry_gen_q[i]       <= 2'd0;
       end

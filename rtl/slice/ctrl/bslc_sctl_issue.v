@@ -1,0 +1,203 @@
+// Tag-pipeline issue: input FIFO, S0 arbitration and the credit counters behind it.
+module bslc_sctl_issue #(
+    parameter MSHRS       = 64,
+    parameter WBTS        = 64,
+    parameter RETRY_DEPTH = 32,
+    parameter ROW_W       = 10
+) (
+    input clk,
+    input rst_n,
+
+    // requests from the crossbar
+    input         xsl_req_valid,
+    input  [47:0] xsl_req,
+    input         xsl_wfull,
+    input  [ 4:0] sdat_in_wslot,
+    output        sl_req_credit,
+
+    // pipeline occupancy, all registered
+    input       run_enable,
+    input       v_i1,
+    input       v_i2,
+    input       v_i3,
+    input [2:0] s4_count,
+    input       v_s5,
+    input       v_s6,
+    input       v_s7,
+    input       v_s8,
+    input [4:0] dopq_count,
+
+    // op sources
+    input             mshr_pass_req,
+    input [      5:0] mshr_pass_idx,
+    input [     31:0] mshr_pass_line,
+    input             retry_sel_valid,
+    input [      4:0] retry_sel_slot,
+    input [     47:0] retry_sel_req,
+    input [      4:0] retry_sel_wslot,
+    input             retry_sel_wfull,
+    input             reloc_req,
+    input             reloc_overdue,
+    input             reloc_capture,
+    input [      3:0] reloc_trk,
+    input [     31:0] reloc_tag,
+    input [      3:0] reloc_part,
+    input [ROW_W-1:0] reloc_row,
+
+    // credit returns
+    input       mshr_ret_s8,
+    input       wbt_ret_s8,
+    input [1:0] dop_ret_s8,
+    input       retry_ret_s8,
+    input [1:0] mshr_release_count,
+    input       sdat_wbt_credit,
+    input       sdat_dop_credit,
+
+    // S0 outputs
+    output        take_pass,
+    output        take_replay,
+    output        take_demand,
+    output        take_reloc,
+    output        take_any,
+    output [71:0] op_s0,
+    output [31:0] tag_s0
+);
+
+  // Shared include files hold more constants than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bslc_cfg.vh"
+  `include "bslc_req.vh"
+  `include "bslc_sctl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [6:0] MSHR_CREDITS = MSHRS;
+  localparam [6:0] WBT_CREDITS = WBTS - 1;  // one kept for the failed-fill write-out
+  localparam [6:0] DOP_CREDITS = BSLC_DOP_DEPTH;
+  localparam [5:0] RETRY_CREDITS = RETRY_DEPTH;
+
+  // INPUT FIFO
+  wire                 issue_in_empty;
+  wire [SCTL_IN_W-1:0] issue_in_head;
+  // Status outputs kept for the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 issue_in_full;
+  wire [          4:0] issue_in_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bslc_fifo #(
+      .WIDTH(SCTL_IN_W),
+      .DEPTH(BSLC_SLICE_REQ_DEPTH)
+  ) u_in_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (xsl_req_valid),
+      .push_data({xsl_wfull, sdat_in_wslot, xsl_req}),
+      .pop      (take_demand),
+      .pop_data (issue_in_head),
+      .empty    (issue_in_empty),
+      .full     (issue_in_full),
+      .count    (issue_in_count)
+  );
+
+  // The credit leaves one cycle after the pop, from a flop, so that no path
+  // runs from S0 to the crossbar.
+  reg issue_req_credit_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_req_credit_q <= 1'b0;
+    end else begin
+      issue_req_credit_q <= take_demand;
+    end
+  end
+
+  assign sl_req_credit = issue_req_credit_q;
+
+  // CREDITS
+  reg [6:0] issue_mshr_avail_q;
+  reg [6:0] issue_wbt_avail_q;
+  reg [6:0] issue_dop_avail_q;
+  reg [5:0] issue_retry_avail_q;
+
+  // ROOM
+  // Only registered state decides admission. The S4 buffer has room for
+  // every op between S0 and S4 without counting this cycle's S4 pop, and the
+  // commit-order queue for two entries of every op in flight.
+  wire [3:0] issue_front_ops = {3'd0, v_i1} + {3'd0, v_i2} + {3'd0, v_i3} + {1'b0, s4_count};
+  wire [4:0] issue_inflight = {1'b0, issue_front_ops} + {4'd0, v_s5} + {4'd0, v_s6} +
+      {4'd0, v_s7} + {4'd0, v_s8};
+  wire issue_space = (issue_front_ops < SCTL_S4_DEPTH) &&
+      (({1'b0, dopq_count} + {1'b0, issue_inflight} + 6'd2) <= SCTL_Q_DEPTH);
+  wire issue_run = run_enable && issue_space;
+
+  // A demand or a replay may need an MSHR, a writeback tracker and two queue
+  // entries. A destination pass needs the last two, a row capture none.
+  wire issue_data_credits = (issue_wbt_avail_q != 7'd0) && (issue_dop_avail_q >= 7'd2);
+  wire issue_credits = (issue_mshr_avail_q != 7'd0) && issue_data_credits;
+  wire issue_reloc_credits = reloc_capture || issue_data_credits;
+
+  // S0 ARBITRATION
+  // The order is MSHR passes, ready retries, overdue relocation, demand and
+  // relocation. A candidate that lacks credits blocks the ones below it, so
+  // an MSHR freed while the oldest ready retry entry waits is kept for it.
+  wire issue_reloc_first = reloc_req && reloc_overdue;
+
+  assign take_pass = issue_run && mshr_pass_req;
+  assign take_replay = issue_run && !mshr_pass_req && retry_sel_valid && issue_credits;
+  assign take_demand = issue_run && !mshr_pass_req && !retry_sel_valid && !issue_reloc_first &&
+      !issue_in_empty && issue_credits && (issue_retry_avail_q != 6'd0);
+  assign take_reloc = issue_run && !mshr_pass_req && !retry_sel_valid && reloc_req &&
+      issue_reloc_credits && (issue_reloc_first || issue_in_empty ||
+                              !(issue_credits && (issue_retry_avail_q != 6'd0)));
+  assign take_any = take_pass || take_replay || take_demand || take_reloc;
+
+  wire issue_take_mshr = take_replay || take_demand;
+  wire issue_take_data = take_replay || take_demand || (take_reloc && !reloc_capture);
+
+  // S0 OP
+  reg [SCTL_OP_W-1:0] issue_op;
+  always @* begin
+    issue_op = {SCTL_OP_W{1'b0}};
+    if (mshr_pass_req) begin
+      issue_op[SCTL_OP_SRC_LSB+:2]                           = SCTL_SRC_PASS;
+      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]               = mshr_pass_idx;
+      issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W] = mshr_pass_line;
+    end else if (retry_sel_valid) begin
+      issue_op[SCTL_OP_SRC_LSB+:2]             = SCTL_SRC_REPLAY;
+      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W] = {1'b0, retry_sel_slot};
+      issue_op[SCTL_OP_REQ_LSB+:BSLC_REQ_W]    = retry_sel_req;
+      issue_op[SCTL_OP_WSLOT_LSB+:5]           = retry_sel_wslot;
+      issue_op[SCTL_OP_WFULL_BIT]              = retry_sel_wfull;
+    end else if (take_reloc) begin
+      issue_op[SCTL_OP_SRC_LSB+:2]                             = SCTL_SRC_RELOC;
+      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]                 = {1'b0, reloc_capture, reloc_trk};
+      issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W]   = reloc_tag;
+      issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_PART_LSB+:BSLC_PART_W] = reloc_part;
+      issue_op[SCTL_OP_ROW_LSB+:ROW_W]                         = reloc_row;
+    end else begin
+      issue_op[SCTL_OP_SRC_LSB+:2]  = SCTL_SRC_DEMAND;
+      issue_op[SCTL_OP_WFULL_BIT:0] = issue_in_head;
+    end
+  end
+
+  assign op_s0  = issue_op;
+  assign tag_s0 = issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
+
+  // CREDIT COUNTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_mshr_avail_q  <= MSHR_CREDITS;
+      issue_wbt_avail_q   <= WBT_CREDITS;
+      issue_dop_avail_q   <= DOP_CREDITS;
+      issue_retry_avail_q <= RETRY_CREDITS;
+    end else begin
+      issue_mshr_avail_q <= issue_mshr_avail_q - {6'd0, issue_take_mshr} + {6'd0, mshr_ret_s8} +
+          {5'd0, mshr_release_count};
+      issue_wbt_avail_q <= issue_wbt_avail_q - {6'd0, issue_take_data} + {6'd0, wbt_ret_s8} +
+          {6'd0, sdat_wbt_credit};
+      issue_dop_avail_q <= issue_dop_avail_q - {5'd0, issue_take_data, 1'b0} +
+          {5'd0, dop_ret_s8} + {6'd0, sdat_dop_credit};
+      issue_retry_avail_q <= issue_retry_avail_q - {5'd0, take_demand} + {5'd0, retry_ret_s8};
+    end
+  end
+
+endmodule
