@@ -16,7 +16,8 @@ LINT_WAIVERS = rtl/lint/waivers.vlt
 BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
-.PHONY: all lint test elab perf verilator idf-vectors idf-check clean synth synth-slice pnr
+.PHONY: all lint test elab perf verilator idf-vectors idf-check regmap regmap-check clean synth \
+  synth-slice pnr
 
 all: lint test elab
 
@@ -30,7 +31,7 @@ lint-%:
 	  -Wextra -Werror -f rtl/bslc_$*.f
 
 # TESTS
-test: tools-check idf-check
+test: tools-check idf-check regmap-check
 	SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' TEST_OUT=$(BUILD_DIR)/test \
 	  scripts/run_tests.sh $(TEST_LIST)
 
@@ -65,6 +66,24 @@ idf-check:
 	mkdir -p $(BUILD_DIR)
 	$(PYTHON) scripts/idf_vectors.py $(BUILD_DIR)/idf_vectors.hex
 	cmp $(BUILD_DIR)/idf_vectors.hex dv/tests/cases/idf_vectors.hex
+
+# GENERATED REGISTER MAP
+REGMAP_TABLE  = scripts/regmap.csv
+REGMAP_VH     = rtl/include/bslc_regmap.vh
+REGMAP_HEADER = sw/include/bslc_regs.h
+CC           ?= cc
+
+regmap:
+	$(PYTHON) scripts/regmap.py --table $(REGMAP_TABLE) --vh $(REGMAP_VH) --header $(REGMAP_HEADER)
+
+# the committed include files must match their table, and the header must compile
+regmap-check:
+	mkdir -p $(BUILD_DIR)/regmap
+	$(PYTHON) scripts/regmap.py --table $(REGMAP_TABLE) --vh $(BUILD_DIR)/regmap/bslc_regmap.vh \
+	  --header $(BUILD_DIR)/regmap/bslc_regs.h
+	cmp $(BUILD_DIR)/regmap/bslc_regmap.vh $(REGMAP_VH)
+	cmp $(BUILD_DIR)/regmap/bslc_regs.h $(REGMAP_HEADER)
+	$(CC) -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c $(REGMAP_HEADER)
 
 # SYNTHESIS AND LAYOUT, OUTSIDE CI
 SYNTH_DIR  = $(BUILD_DIR)/synth

@@ -16,6 +16,9 @@ rtl/port/bslc_port_voq.v
 rtl/port/bslc_port_wbuf.v
 rtl/port/bslc_port_wr_ctl.v
 rtl/port/bslc_port.v
+rtl/regs/bslc_regs_ecc.v
+rtl/regs/bslc_regs_irq.v
+rtl/regs/bslc_regs_cnt.v
 rtl/regs/bslc_regs.v
 rtl/common/bslc_rst_sync.v
 rtl/idf/bslc_idf_cipher.v

@@ -335,10 +335,19 @@ module bslc_top (
   wire kc_key_slot;
   wire [BSLC_KEY_W-1:0] kc_key;
   wire kc_epoch;
+  wire kc_trans_active;
+  wire [CNT_W-1:0] kc_epoch_count;
+  wire kc_epoch_done;
   wire blk_init_done;
   wire [BSLC_NUM_SLICES-1:0] sl_init_done;
   wire cfg_rekey_en;
   wire [PERIOD_W-1:0] cfg_reloc_period;
+  wire [BSLC_NUM_SLICES-1:0] cfg_loss_clear;
+
+  // RELOCATION STATUS, SLICE s IN FIELD s
+  wire [BSLC_NUM_SLICES-1:0] sl_reloc_done;
+  wire [BSLC_NUM_SLICES*PTR_W-1:0] sl_reloc_ptr;
+  wire [BSLC_NUM_SLICES-1:0] sl_loss;
   wire [BSLC_PARTS*WEIGHT_W-1:0] cfg_part_weight;
   wire [BSLC_PARTS*BSLC_OCC_W-1:0] cfg_part_cap_slice;
 
@@ -350,10 +359,12 @@ module bslc_top (
   wire [BSLC_LA_W-1:0] mnt_lo;
   wire [BSLC_LA_W-1:0] mnt_hi;
 
-  // Slice outputs that the block does not use yet. The maintenance engine is
-  // not built, and downstream R and B are always accepted by the merge.
+  // Slice outputs that the block does not use. The maintenance engine is not
+  // built, downstream R and B are always accepted by the merge, and the busy
+  // flags are read only by the testbench.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BSLC_NUM_SLICES-1:0] sl_mnt_done;
+  wire [BSLC_NUM_SLICES-1:0] sl_reloc_busy;
   wire [BSLC_NUM_SLICES-1:0] sl_m_rready;
   wire [BSLC_NUM_SLICES-1:0] sl_m_bready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -364,14 +375,21 @@ module bslc_top (
   wire [BSLC_NUM_SLICES-1:0] ev_miss_valid;
   wire [BSLC_NUM_SLICES*BSLC_PART_W-1:0] ev_miss_part;
   wire [BSLC_NUM_SLICES*BSLC_PARTS*BSLC_OCC_W-1:0] occ;
-  wire [BSLC_NUM_SLICES-1:0] ev_ecc_valid;
-  wire [BSLC_NUM_SLICES-1:0] ev_ecc_uncorr;
-  wire [BSLC_NUM_SLICES*2-1:0] ev_ecc_array;
-  wire [BSLC_NUM_SLICES*LOC_W-1:0] ev_ecc_loc;
-  wire [BSLC_NUM_SLICES-1:0] ev_ecc_line_valid;
-  wire [BSLC_NUM_SLICES*BSLC_LA_W-1:0] ev_ecc_line;
-  wire [BSLC_NUM_SLICES*SYN_W-1:0] ev_ecc_syndrome;
-  wire [BSLC_NUM_SLICES-1:0] ev_ecc_refetch;
+  wire [BSLC_NUM_SLICES-1:0] ev_tecc_valid;
+  wire [BSLC_NUM_SLICES-1:0] ev_tecc_uncorr;
+  wire [BSLC_NUM_SLICES*2-1:0] ev_tecc_array;
+  wire [BSLC_NUM_SLICES*LOC_W-1:0] ev_tecc_loc;
+  wire [BSLC_NUM_SLICES-1:0] ev_tecc_line_valid;
+  wire [BSLC_NUM_SLICES*BSLC_LA_W-1:0] ev_tecc_line;
+  wire [BSLC_NUM_SLICES*SYN_W-1:0] ev_tecc_syndrome;
+  wire [BSLC_NUM_SLICES-1:0] ev_decc_valid;
+  wire [BSLC_NUM_SLICES-1:0] ev_decc_uncorr;
+  wire [BSLC_NUM_SLICES*2-1:0] ev_decc_array;
+  wire [BSLC_NUM_SLICES*LOC_W-1:0] ev_decc_loc;
+  wire [BSLC_NUM_SLICES-1:0] ev_decc_line_valid;
+  wire [BSLC_NUM_SLICES*BSLC_LA_W-1:0] ev_decc_line;
+  wire [BSLC_NUM_SLICES*SYN_W-1:0] ev_decc_syndrome;
+  wire [BSLC_NUM_SLICES-1:0] ev_decc_refetch;
   wire [BSLC_NUM_SLICES-1:0] ev_refetch_err;
   wire [BSLC_NUM_SLICES-1:0] ev_wb_err;
   wire [BSLC_NUM_SLICES-1:0] ev_poison_ovf;
@@ -568,23 +586,36 @@ module bslc_top (
           .kc_key_slot(kc_key_slot),
           .kc_key(kc_key),
           .kc_epoch(kc_epoch),
+          .kc_trans_active(kc_trans_active),
           .sl_init_done(sl_init_done[s]),
+          .sl_reloc_done(sl_reloc_done[s]),
+          .sl_reloc_ptr(sl_reloc_ptr[s*PTR_W+:PTR_W]),
+          .sl_reloc_busy(sl_reloc_busy[s]),
+          .sl_loss(sl_loss[s]),
           .cfg_rekey_en(cfg_rekey_en),
           .cfg_reloc_period(cfg_reloc_period),
           .cfg_part_cap_slice(cfg_part_cap_slice),
+          .cfg_loss_clear(cfg_loss_clear[s]),
           .ev_hit_valid(ev_hit_valid[s]),
           .ev_hit_part(ev_hit_part[s*BSLC_PART_W+:BSLC_PART_W]),
           .ev_miss_valid(ev_miss_valid[s]),
           .ev_miss_part(ev_miss_part[s*BSLC_PART_W+:BSLC_PART_W]),
           .occ(occ[s*BSLC_PARTS*BSLC_OCC_W+:BSLC_PARTS*BSLC_OCC_W]),
-          .ev_ecc_valid(ev_ecc_valid[s]),
-          .ev_ecc_uncorr(ev_ecc_uncorr[s]),
-          .ev_ecc_array(ev_ecc_array[s*2+:2]),
-          .ev_ecc_loc(ev_ecc_loc[s*LOC_W+:LOC_W]),
-          .ev_ecc_line_valid(ev_ecc_line_valid[s]),
-          .ev_ecc_line(ev_ecc_line[s*BSLC_LA_W+:BSLC_LA_W]),
-          .ev_ecc_syndrome(ev_ecc_syndrome[s*SYN_W+:SYN_W]),
-          .ev_ecc_refetch(ev_ecc_refetch[s]),
+          .ev_tecc_valid(ev_tecc_valid[s]),
+          .ev_tecc_uncorr(ev_tecc_uncorr[s]),
+          .ev_tecc_array(ev_tecc_array[s*2+:2]),
+          .ev_tecc_loc(ev_tecc_loc[s*LOC_W+:LOC_W]),
+          .ev_tecc_line_valid(ev_tecc_line_valid[s]),
+          .ev_tecc_line(ev_tecc_line[s*BSLC_LA_W+:BSLC_LA_W]),
+          .ev_tecc_syndrome(ev_tecc_syndrome[s*SYN_W+:SYN_W]),
+          .ev_decc_valid(ev_decc_valid[s]),
+          .ev_decc_uncorr(ev_decc_uncorr[s]),
+          .ev_decc_array(ev_decc_array[s*2+:2]),
+          .ev_decc_loc(ev_decc_loc[s*LOC_W+:LOC_W]),
+          .ev_decc_line_valid(ev_decc_line_valid[s]),
+          .ev_decc_line(ev_decc_line[s*BSLC_LA_W+:BSLC_LA_W]),
+          .ev_decc_syndrome(ev_decc_syndrome[s*SYN_W+:SYN_W]),
+          .ev_decc_refetch(ev_decc_refetch[s]),
           .ev_refetch_err(ev_refetch_err[s]),
           .ev_wb_err(ev_wb_err[s]),
           .ev_poison_ovf(ev_poison_ovf[s]),
@@ -715,24 +746,26 @@ module bslc_top (
 
   // KEY CONTROL
   bslc_keyctl u_keyctl (
-      .clk          (clk),
-      .rst_n        (bslc_rst_n),
-      .key_valid    (key_valid),
-      .key_data     (key_data),
-      .key_ready    (key_ready),
-      .sl_init_done (sl_init_done),
-      .kc_key_valid (kc_key_valid),
-      .kc_key_slot  (kc_key_slot),
-      .kc_key       (kc_key),
-      .kc_epoch     (kc_epoch),
-      .blk_init_done(blk_init_done)
+      .clk            (clk),
+      .rst_n          (bslc_rst_n),
+      .key_valid      (key_valid),
+      .key_data       (key_data),
+      .key_ready      (key_ready),
+      .cfg_rekey_en   (cfg_rekey_en),
+      .sl_init_done   (sl_init_done),
+      .sl_reloc_done  (sl_reloc_done),
+      .kc_key_valid   (kc_key_valid),
+      .kc_key_slot    (kc_key_slot),
+      .kc_key         (kc_key),
+      .kc_epoch       (kc_epoch),
+      .kc_trans_active(kc_trans_active),
+      .kc_epoch_count (kc_epoch_count),
+      .kc_epoch_done  (kc_epoch_done),
+      .blk_init_done  (blk_init_done)
   );
 
   // REGISTERS
-  // The build has no relocation or maintenance engine, so their status inputs
-  // are held idle.
-  localparam [PTR_W-1:0] IDLE_RELOC_PTR = {PTR_W{1'b0}};
-  localparam [CNT_W-1:0] IDLE_EPOCH_COUNT = {CNT_W{1'b0}};
+  // The build has no maintenance engine, so its status inputs are held idle.
 
   bslc_regs #(
       .BUILD      (BUILD),
@@ -755,10 +788,11 @@ module bslc_top (
       .blk_init_done(blk_init_done),
       .kc_epoch(kc_epoch),
       .key_ready(key_ready),
-      .st_transition(1'b0),
-      .st_reloc_ptr(IDLE_RELOC_PTR),
-      .st_epoch_count(IDLE_EPOCH_COUNT),
-      .st_epoch_done(1'b0),
+      .st_transition(kc_trans_active),
+      .st_epoch_count(kc_epoch_count),
+      .st_epoch_done(kc_epoch_done),
+      .sl_reloc_ptr(sl_reloc_ptr),
+      .sl_loss(sl_loss),
       .mnt_done(1'b0),
       .mnt_slice_done(sl_mnt_done),
       .mnt_wb_error(1'b0),
@@ -767,14 +801,21 @@ module bslc_top (
       .ev_miss_valid(ev_miss_valid),
       .ev_miss_part(ev_miss_part),
       .occ(occ),
-      .ev_ecc_valid(ev_ecc_valid),
-      .ev_ecc_uncorr(ev_ecc_uncorr),
-      .ev_ecc_array(ev_ecc_array),
-      .ev_ecc_loc(ev_ecc_loc),
-      .ev_ecc_line_valid(ev_ecc_line_valid),
-      .ev_ecc_line(ev_ecc_line),
-      .ev_ecc_syndrome(ev_ecc_syndrome),
-      .ev_ecc_refetch(ev_ecc_refetch),
+      .ev_tecc_valid(ev_tecc_valid),
+      .ev_tecc_uncorr(ev_tecc_uncorr),
+      .ev_tecc_array(ev_tecc_array),
+      .ev_tecc_loc(ev_tecc_loc),
+      .ev_tecc_line_valid(ev_tecc_line_valid),
+      .ev_tecc_line(ev_tecc_line),
+      .ev_tecc_syndrome(ev_tecc_syndrome),
+      .ev_decc_valid(ev_decc_valid),
+      .ev_decc_uncorr(ev_decc_uncorr),
+      .ev_decc_array(ev_decc_array),
+      .ev_decc_loc(ev_decc_loc),
+      .ev_decc_line_valid(ev_decc_line_valid),
+      .ev_decc_line(ev_decc_line),
+      .ev_decc_syndrome(ev_decc_syndrome),
+      .ev_decc_refetch(ev_decc_refetch),
       .ev_refetch_err(ev_refetch_err),
       .ev_wb_err(ev_wb_err),
       .ev_poison_ovf(ev_poison_ovf),
@@ -783,6 +824,7 @@ module bslc_top (
       .cfg_reloc_period(cfg_reloc_period),
       .cfg_part_weight(cfg_part_weight),
       .cfg_part_cap_slice(cfg_part_cap_slice),
+      .cfg_loss_clear(cfg_loss_clear),
       .mnt_valid(mnt_valid),
       .mnt_op(mnt_op),
       .mnt_scope(mnt_scope),
