@@ -1,3 +1,6 @@
 +incdir+rtl/include
+rtl/regs/bslc_regs_ecc.v
+rtl/regs/bslc_regs_irq.v
+rtl/regs/bslc_regs_cnt.v
 rtl/regs/bslc_regs.v
 dv/unit/regs/tb_regs.sv

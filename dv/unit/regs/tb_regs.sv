@@ -51,7 +51,8 @@ module tb_regs;
   logic kc_epoch;
   logic key_ready;
   logic st_transition;
-  logic [10:0] st_reloc_ptr;
+  logic [NS*11-1:0] sl_reloc_ptr;
+  logic [NS-1:0] sl_loss;
   logic [31:0] st_epoch_count;
   logic st_epoch_done;
   logic mnt_done;
@@ -62,7 +63,14 @@ module tb_regs;
   logic [NS-1:0] ev_miss_valid;
   logic [NS*4-1:0] ev_miss_part;
   logic [NS*NP*OCC_W-1:0] occ;
-  logic [NS-1:0] ev_ecc_valid;
+  logic [NS-1:0] ev_tecc_valid;
+  logic [NS-1:0] ev_tecc_uncorr;
+  logic [NS*2-1:0] ev_tecc_array;
+  logic [NS*16-1:0] ev_tecc_loc;
+  logic [NS-1:0] ev_tecc_line_valid;
+  logic [NS*34-1:0] ev_tecc_line;
+  logic [NS*8-1:0] ev_tecc_syndrome;
+  logic [NS-1:0] ev_ecc_valid;  // data channel
   logic [NS-1:0] ev_ecc_uncorr;
   logic [NS*2-1:0] ev_ecc_array;
   logic [NS*16-1:0] ev_ecc_loc;
@@ -78,6 +86,7 @@ module tb_regs;
   wire [15:0] cfg_reloc_period;
   wire [NP*8-1:0] cfg_part_weight;
   wire [NP*OCC_W-1:0] cfg_part_cap_slice;
+  wire [NS-1:0] cfg_loss_clear;
   wire mnt_valid;
   wire [1:0] mnt_op;
   wire [1:0] mnt_scope;
@@ -92,6 +101,7 @@ module tb_regs;
   wire [NP*8-1:0] build_part_weight;
   wire [NP*OCC_W-1:0] build_part_cap_slice;
   wire build_rekey_en;
+  wire [NS-1:0] build_loss_clear;
   wire build_mnt_valid;
   wire [1:0] build_mnt_op;
   wire [1:0] build_mnt_scope;
@@ -125,7 +135,8 @@ module tb_regs;
       .kc_epoch          (kc_epoch),
       .key_ready         (key_ready),
       .st_transition     (st_transition),
-      .st_reloc_ptr      (st_reloc_ptr),
+      .sl_reloc_ptr      (sl_reloc_ptr),
+      .sl_loss           (sl_loss),
       .st_epoch_count    (st_epoch_count),
       .st_epoch_done     (st_epoch_done),
       .mnt_done          (mnt_done),
@@ -136,14 +147,21 @@ module tb_regs;
       .ev_miss_valid     (ev_miss_valid),
       .ev_miss_part      (ev_miss_part),
       .occ               (occ),
-      .ev_ecc_valid      (ev_ecc_valid),
-      .ev_ecc_uncorr     (ev_ecc_uncorr),
-      .ev_ecc_array      (ev_ecc_array),
-      .ev_ecc_loc        (ev_ecc_loc),
-      .ev_ecc_line_valid (ev_ecc_line_valid),
-      .ev_ecc_line       (ev_ecc_line),
-      .ev_ecc_syndrome   (ev_ecc_syndrome),
-      .ev_ecc_refetch    (ev_ecc_refetch),
+      .ev_tecc_valid     (ev_tecc_valid),
+      .ev_tecc_uncorr    (ev_tecc_uncorr),
+      .ev_tecc_array     (ev_tecc_array),
+      .ev_tecc_loc       (ev_tecc_loc),
+      .ev_tecc_line_valid(ev_tecc_line_valid),
+      .ev_tecc_line      (ev_tecc_line),
+      .ev_tecc_syndrome  (ev_tecc_syndrome),
+      .ev_decc_valid     (ev_ecc_valid),
+      .ev_decc_uncorr    (ev_ecc_uncorr),
+      .ev_decc_array     (ev_ecc_array),
+      .ev_decc_loc       (ev_ecc_loc),
+      .ev_decc_line_valid(ev_ecc_line_valid),
+      .ev_decc_line      (ev_ecc_line),
+      .ev_decc_syndrome  (ev_ecc_syndrome),
+      .ev_decc_refetch   (ev_ecc_refetch),
       .ev_refetch_err    (ev_refetch_err),
       .ev_wb_err         (ev_wb_err),
       .ev_poison_ovf     (ev_poison_ovf),
@@ -152,6 +170,7 @@ module tb_regs;
       .cfg_reloc_period  (cfg_reloc_period),
       .cfg_part_weight   (cfg_part_weight),
       .cfg_part_cap_slice(cfg_part_cap_slice),
+      .cfg_loss_clear    (cfg_loss_clear),
       .mnt_valid         (mnt_valid),
       .mnt_op            (mnt_op),
       .mnt_scope         (mnt_scope),
@@ -177,7 +196,8 @@ module tb_regs;
       .kc_epoch          (kc_epoch),
       .key_ready         (key_ready),
       .st_transition     (st_transition),
-      .st_reloc_ptr      (st_reloc_ptr),
+      .sl_reloc_ptr      (sl_reloc_ptr),
+      .sl_loss           (sl_loss),
       .st_epoch_count    (st_epoch_count),
       .st_epoch_done     (st_epoch_done),
       .mnt_done          (mnt_done),
@@ -188,14 +208,21 @@ module tb_regs;
       .ev_miss_valid     (ev_miss_valid),
       .ev_miss_part      (ev_miss_part),
       .occ               (occ),
-      .ev_ecc_valid      (ev_ecc_valid),
-      .ev_ecc_uncorr     (ev_ecc_uncorr),
-      .ev_ecc_array      (ev_ecc_array),
-      .ev_ecc_loc        (ev_ecc_loc),
-      .ev_ecc_line_valid (ev_ecc_line_valid),
-      .ev_ecc_line       (ev_ecc_line),
-      .ev_ecc_syndrome   (ev_ecc_syndrome),
-      .ev_ecc_refetch    (ev_ecc_refetch),
+      .ev_tecc_valid     (ev_tecc_valid),
+      .ev_tecc_uncorr    (ev_tecc_uncorr),
+      .ev_tecc_array     (ev_tecc_array),
+      .ev_tecc_loc       (ev_tecc_loc),
+      .ev_tecc_line_valid(ev_tecc_line_valid),
+      .ev_tecc_line      (ev_tecc_line),
+      .ev_tecc_syndrome  (ev_tecc_syndrome),
+      .ev_decc_valid     (ev_ecc_valid),
+      .ev_decc_uncorr    (ev_ecc_uncorr),
+      .ev_decc_array     (ev_ecc_array),
+      .ev_decc_loc       (ev_ecc_loc),
+      .ev_decc_line_valid(ev_ecc_line_valid),
+      .ev_decc_line      (ev_ecc_line),
+      .ev_decc_syndrome  (ev_ecc_syndrome),
+      .ev_decc_refetch   (ev_ecc_refetch),
       .ev_refetch_err    (ev_refetch_err),
       .ev_wb_err         (ev_wb_err),
       .ev_poison_ovf     (ev_poison_ovf),
@@ -204,6 +231,7 @@ module tb_regs;
       .cfg_reloc_period  (build_reloc_period),
       .cfg_part_weight   (build_part_weight),
       .cfg_part_cap_slice(build_part_cap_slice),
+      .cfg_loss_clear    (build_loss_clear),
       .mnt_valid         (build_mnt_valid),
       .mnt_op            (build_mnt_op),
       .mnt_scope         (build_mnt_scope),
@@ -274,6 +302,7 @@ module tb_regs;
     add("RELOC_PERIOD", 12'h010, RW, 32'd64, 32'h0000_FFFF);
     add("RELOC_PTR", 12'h014, RO, 32'h0, 32'h0);
     add("EPOCH_COUNT", 12'h018, RO, 32'h0, 32'h0);
+    add("LOSS", 12'h01C, W1C, 32'h0, 32'h0);
     add("IRQ_STATUS", 12'h020, W1C, 32'h0, 32'h0);
     add("IRQ_ENABLE", 12'h024, RW, 32'h0, 32'h0000_007F);
     add("MNT_CTRL", 12'h030, RW, 32'h0, 32'h0000_0F1E);
@@ -403,7 +432,6 @@ module tb_regs;
 
   task automatic test_unmapped();
     logic [11:0] holes[$] = '{
-        12'h01C,
         12'h028,
         12'h02C,
         12'h048,
@@ -534,36 +562,51 @@ module tb_regs;
     end
   endtask
 
+  function automatic logic [10:0] lowest_ptr(input logic [NS*11-1:0] ptrs);
+    logic [10:0] low;
+    low = ptrs[10:0];
+    for (int s = 1; s < NS; s++) if (ptrs[s*11+:11] < low) low = ptrs[s*11+:11];
+    return low;
+  endfunction
+
   task automatic test_status();
-    for (int n = 0; n < 20; n++) begin
+    for (int n = 0; n < 40; n++) begin
       logic [31:0] want;
       @(posedge clk);
       blk_init_done  <= $urandom_range(1);
       kc_epoch       <= $urandom_range(1);
       key_ready      <= $urandom_range(1);
       st_transition  <= $urandom_range(1);
-      st_reloc_ptr   <= 11'($urandom());
+      for (int s = 0; s < NS; s++) sl_reloc_ptr[s*11+:11] <= 11'($urandom_range(P_ROWS));
       st_epoch_count <= $urandom();
       @(posedge clk);
       want = {27'd0, key_ready, 1'b0, st_transition, kc_epoch, blk_init_done};
       expect_rd(12'h00C, want, "STATUS");
-      // the pointer shows only during a transition
-      expect_rd(12'h014, st_transition ? {21'd0, st_reloc_ptr} : 32'h0, "RELOC_PTR");
+      // the lowest pointer shows only during a transition
+      expect_rd(12'h014, st_transition ? {21'd0, lowest_ptr(sl_reloc_ptr)} : 32'h0, "RELOC_PTR");
       expect_rd(12'h018, st_epoch_count, "EPOCH_COUNT");
       expect_rd(12'h034, 32'h0, "MNT_STATUS idle");
     end
-    @(posedge clk);
-    st_transition <= 1'b0;
-    st_reloc_ptr  <= 11'h7FF;
-    @(posedge clk);
-    expect_rd(12'h014, 32'h0, "RELOC_PTR outside a transition");
+    // each slice in turn holds the lowest pointer
     @(posedge clk);
     st_transition <= 1'b1;
+    for (int s = 0; s < NS; s++) begin
+      @(posedge clk);
+      sl_reloc_ptr <= {NS{11'h7FF}};
+      sl_reloc_ptr[s*11+:11] <= 11'(s + 1);
+      @(posedge clk);
+      expect_rd(12'h014, 32'(s + 1), $sformatf("RELOC_PTR held by slice %0d", s));
+    end
+    @(posedge clk);
+    sl_reloc_ptr <= {NS{11'h7FF}};
     @(posedge clk);
     expect_rd(12'h014, 32'h7FF, "RELOC_PTR at the top of its field");
     @(posedge clk);
     st_transition <= 1'b0;
-    st_reloc_ptr  <= '0;
+    @(posedge clk);
+    expect_rd(12'h014, 32'h0, "RELOC_PTR outside a transition");
+    @(posedge clk);
+    sl_reloc_ptr <= '0;
   endtask
 
   // MNT_STATUS bits as the register shows them
@@ -792,45 +835,80 @@ module tb_regs;
     target = 0;
   endtask
 
-  // Each bit of IRQ_STATUS from its own source, in bit order.
-  task automatic raise_irq(input int bit_index);
+  // Each bit of IRQ_STATUS from one of its sources. Variants name the source
+  // where a bit has several.
+  task automatic raise_irq(input int bit_index, input int variant = 0);
+    int s;
+    s = $urandom_range(NS - 1);
     // completion counts only for an accepted operation
     if (bit_index == 2) wr(12'h030, 32'h0000_0003);
     @(posedge clk);
     case (bit_index)
       0: begin
-        ev_ecc_valid  <= 4'b0001;
-        ev_ecc_uncorr <= 4'b0001;
+        case (variant)
+          0: begin
+            ev_ecc_valid[s]  <= 1'b1;
+            ev_ecc_uncorr[s] <= 1'b1;
+          end
+          1: begin
+            ev_tecc_valid[s]  <= 1'b1;
+            ev_tecc_uncorr[s] <= 1'b1;
+          end
+          2: ev_refetch_err[s] <= 1'b1;
+          default: sl_loss[s] <= 1'b1;
+        endcase
       end
-      1: ev_wb_err <= 4'b0100;
+      1: ev_wb_err[s] <= 1'b1;
       2: mnt_done <= 1'b1;
-      3: ev_poison_ovf <= 4'b1000;
-      4: ev_fill_loss <= 4'b0010;
+      3: ev_poison_ovf[s] <= 1'b1;
+      4: ev_fill_loss[s] <= 1'b1;
       5: begin
-        ev_ecc_valid  <= 4'b0010;
-        ev_ecc_uncorr <= 4'b0000;
+        case (variant)
+          0: ev_ecc_valid[s] <= 1'b1;
+          1: ev_tecc_valid[s] <= 1'b1;
+          default: begin
+            ev_ecc_valid[s]   <= 1'b1;
+            ev_ecc_uncorr[s]  <= 1'b1;
+            ev_ecc_refetch[s] <= 1'b1;
+          end
+        endcase
       end
       6: st_epoch_done <= 1'b1;
       default: ;
     endcase
     @(posedge clk);
-    ev_ecc_valid  <= '0;
-    ev_ecc_uncorr <= '0;
-    ev_wb_err     <= '0;
-    mnt_done      <= 1'b0;
-    ev_poison_ovf <= '0;
-    ev_fill_loss  <= '0;
-    st_epoch_done <= 1'b0;
+    ev_ecc_valid   <= '0;
+    ev_ecc_uncorr  <= '0;
+    ev_ecc_refetch <= '0;
+    ev_tecc_valid  <= '0;
+    ev_tecc_uncorr <= '0;
+    ev_refetch_err <= '0;
+    ev_wb_err      <= '0;
+    mnt_done       <= 1'b0;
+    ev_poison_ovf  <= '0;
+    ev_fill_loss   <= '0;
+    st_epoch_done  <= 1'b0;
+  endtask
+
+  // The flag falls without touching the interrupt.
+  task automatic drop_loss();
+    @(posedge clk);
+    sl_loss <= '0;
+    settle();
   endtask
 
   task automatic test_interrupts();
     logic [6:0] enable;
     wr(12'h058, 32'h0);
     wr(12'h024, 32'h0);
-    for (int b = 0; b < 7; b++) begin
-      raise_irq(b);
+    for (int n = 0; n < 12; n++) begin
+      int b;
+      int variant;
+      b = (n < 4) ? 0 : (n < 8) ? n - 3 : (n < 11) ? 5 : 6;
+      variant = (n < 4) ? n : (n >= 8 && n < 11) ? n - 8 : 0;
+      raise_irq(b, variant);
       settle();
-      expect_rd(12'h020, 32'h1 << b, $sformatf("IRQ_STATUS bit %0d", b));
+      expect_rd(12'h020, 32'h1 << b, $sformatf("IRQ_STATUS bit %0d from source %0d", b, variant));
       if (irq !== 1'b0) begin
         $error("irq with every source disabled");
         errors++;
@@ -849,8 +927,26 @@ module tb_regs;
       end
       wr(12'h020, 32'h1 << b);
       expect_rd(12'h020, 32'h0, "IRQ_STATUS after W1C");
+      settle();
+      if (irq !== 1'b0) begin
+        $error("irq high after the W1C of bit %0d", b);
+        errors++;
+      end
       wr(12'h024, 32'h0);
+      if (b == 0 && variant == 3) drop_loss();
     end
+
+    // the epoch-done pulse shows in the status in the cycle after it
+    @(posedge clk);
+    st_epoch_done <= 1'b1;
+    @(posedge clk);
+    st_epoch_done <= 1'b0;
+    @(negedge clk);
+    if (u_dut.u_irq.irq_status_q !== 7'h40) begin
+      $error("IRQ_STATUS %h in the cycle after the epoch-done pulse", u_dut.u_irq.irq_status_q);
+      errors++;
+    end
+    wr(12'h020, 32'h40);
 
     // W1C clears only the ones written
     for (int b = 0; b < 7; b++) raise_irq(b);
@@ -942,8 +1038,8 @@ module tb_regs;
 
     // 32-bit wrap, from a counter value placed near the top
     @(posedge clk);
-    u_dut.regs_hit_q[3]  = 32'hFFFF_FFFE;
-    u_dut.regs_miss_q[9] = 32'hFFFF_FFFF;
+    u_dut.u_cnt.cnt_hit_q[3]  = 32'hFFFF_FFFE;
+    u_dut.u_cnt.cnt_miss_q[9] = 32'hFFFF_FFFF;
     pulse_events(4'b1111, {4{4'd3}}, 4'b0011, {4{4'd9}});
     settle();
     expect_rd(12'h230, 32'h2, "PART_HIT3 wrap");
@@ -992,16 +1088,34 @@ module tb_regs;
       end
     end
 
-    // several slices at once: the lowest is captured, overflow set, all counted
+    // several slices at once: the uncorrectable one is captured, overflow set, all counted
     pulse_ecc(4'b1011, 4'b1000, arrays, locs, 4'b0000, lines, syns);
     settle();
     expect_rd(12'h050, 32'd2, "ECC_CORR three slices");
     expect_rd(12'h054, 32'd1, "ECC_UNCORR three slices");
     expect_rd(12'h058, ecc_info(
-              spec_syndrome(arrays[0+:2], syns[0+:8]), 1'b1, 1'b0, 2'd0, arrays[0+:2], 1'b0),
+              spec_syndrome(arrays[3*2+:2], syns[3*8+:8]), 1'b1, 1'b0, 2'd3, arrays[3*2+:2], 1'b1),
               "ECC_INFO three slices");
-    expect_rd(12'h05C, spec_loc(arrays[0+:2], locs[0+:16], P_ROW_W), "ECC_LOC three slices");
+    expect_rd(12'h05C, spec_loc(arrays[3*2+:2], locs[3*16+:16], P_ROW_W), "ECC_LOC three slices");
     expect_rd(12'h060, 32'h0, "ECC_ADDR_L without a line");
+    wr(12'h058, 32'h0);
+
+    // several correctable ones: the lowest slice is captured
+    pulse_ecc(4'b1010, 4'b0000, arrays, locs, 4'b0010, lines, syns);
+    settle();
+    expect_rd(12'h050, 32'd2, "ECC_CORR two slices");
+    expect_rd(12'h058, ecc_info(
+              spec_syndrome(arrays[1*2+:2], syns[1*8+:8]), 1'b1, 1'b1, 2'd1, arrays[1*2+:2], 1'b0),
+              "ECC_INFO two slices");
+    expect_rd(12'h060, {lines[1*34+:26], 6'd0}, "ECC_ADDR_L two slices");
+    wr(12'h058, 32'h0);
+
+    // seven errors at once, then more before the clear
+    pulse_ecc(4'b1011, 4'b1011, arrays, locs, 4'b0000, lines, syns);
+    pulse_ecc(4'b1111, 4'b0000, arrays, locs, 4'b0000, lines, syns);
+    settle();
+    expect_rd(12'h050, 32'd4, "ECC_CORR after seven");
+    expect_rd(12'h054, 32'd3, "ECC_UNCORR after seven");
 
     // an event in the cycle of the clear lands in the fresh log
     fork
@@ -1033,7 +1147,7 @@ module tb_regs;
 
     // counts saturate
     @(posedge clk);
-    u_dut.regs_ecc_corr_q = 32'hFFFF_FFFE;
+    u_dut.u_ecc.ecc_corr_count_q = 32'hFFFF_FFFE;
     pulse_ecc(4'b1111, 4'b0000, arrays, locs, 4'b0000, lines, syns);
     settle();
     expect_rd(12'h050, 32'hFFFF_FFFF, "ECC_CORR saturates");
@@ -1121,6 +1235,320 @@ module tb_regs;
     wr(12'h020, 32'h7F);
   endtask
 
+  // LOSS: live flags, one-cycle clear pulses and the interrupt on a rising flag.
+  int loss_pulses;
+  logic [NS-1:0] loss_pulse_bits;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loss_pulses = 0;
+      loss_pulse_bits = '0;
+    end else if (cfg_loss_clear !== '0) begin
+      loss_pulses++;
+      loss_pulse_bits = loss_pulse_bits | cfg_loss_clear;
+    end
+    if (rst_n && build_loss_clear !== '0) begin
+      $error("cfg_loss_clear of the build instance pulsed without a write to it");
+      errors++;
+    end
+  end
+
+  task automatic expect_loss_pulse(input logic [NS-1:0] want, input string what);
+    settle();
+    if ((want == 0 && loss_pulses != 0) || (want != 0 && (loss_pulses != 1 || loss_pulse_bits !== want))) begin
+      $error("%s: %0d clear pulses with bits %b, expected %b", what, loss_pulses, loss_pulse_bits, want);
+      errors++;
+    end
+    loss_pulses = 0;
+    loss_pulse_bits = '0;
+  endtask
+
+  task automatic test_loss();
+    wr(12'h020, 32'h7F);
+    loss_pulses = 0;
+    loss_pulse_bits = '0;
+
+    // the register shows the slice flags as they are
+    for (int n = 0; n < 16; n++) begin
+      @(posedge clk);
+      sl_loss <= 4'(n);
+      @(posedge clk);
+      expect_rd(12'h01C, 32'(n), $sformatf("LOSS with flags %b", 4'(n)));
+    end
+    expect_loss_pulse(4'b0000, "reads");
+
+    // a write of ones pulses the clear of exactly those slices for one cycle
+    for (int n = 1; n < 16; n++) begin
+      wr(12'h01C, 32'(n) | 32'hFFFF_FFF0);
+      expect_loss_pulse(4'(n), $sformatf("W1C %b", 4'(n)));
+    end
+    wr(12'h01C, 32'h0);
+    expect_loss_pulse(4'b0000, "W1C of zeros");
+    wr(12'h01C, 32'hF, 1'b0, 4'b1110);
+    expect_loss_pulse(4'b0000, "W1C without the low byte strobe");
+
+    // rising flags set ECC_UNCORR, a flag that stays high does not set it again
+    @(posedge clk);
+    sl_loss <= 4'b0000;
+    settle();
+    wr(12'h020, 32'h7F);
+    @(posedge clk);
+    sl_loss <= 4'b0100;
+    settle();
+    expect_rd(12'h020, 32'h1, "IRQ_STATUS after a loss flag rose");
+    wr(12'h020, 32'h1);
+    repeat (10) @(posedge clk);
+    expect_rd(12'h020, 32'h0, "IRQ_STATUS while the flag stays high");
+    @(posedge clk);
+    sl_loss <= 4'b0110;
+    settle();
+    expect_rd(12'h020, 32'h1, "IRQ_STATUS after a second slice rose");
+    wr(12'h020, 32'h1);
+    @(posedge clk);
+    sl_loss <= 4'b0010;
+    settle();
+    expect_rd(12'h020, 32'h0, "IRQ_STATUS after a flag fell");
+    @(posedge clk);
+    sl_loss <= 4'b0110;
+    settle();
+    expect_rd(12'h020, 32'h1, "IRQ_STATUS after a flag rose again");
+    expect_rd(12'h054, 32'h0, "ECC_UNCORR does not count a loss flag");
+    wr(12'h020, 32'h7F);
+    @(posedge clk);
+    sl_loss <= 4'b0000;
+    settle();
+    expect_loss_pulse(4'b0000, "flag changes");
+  endtask
+
+  // ECC LOG REFERENCE MODEL
+  // Priority: uncorrectable first, then the lower slice, then the data side.
+  typedef struct {
+    logic [NS-1:0]    valid;
+    logic [NS-1:0]    uncorr;
+    logic [NS-1:0]    refetch;
+    logic [NS*2-1:0]  array;
+    logic [NS*16-1:0] loc;
+    logic [NS-1:0]    line_valid;
+    logic [NS*34-1:0] line;
+    logic [NS*8-1:0]  syndrome;
+  } ecc_chan_t;
+
+  longint m_corr;
+  longint m_uncorr;
+  logic m_cap_valid;
+  logic [31:0] m_info;
+  logic [31:0] m_loc;
+  logic [33:0] m_line;
+  logic [6:0] m_irq;
+
+  function automatic void model_ecc_clear();
+    m_corr = 0;
+    m_uncorr = 0;
+    m_cap_valid = 1'b0;
+    m_info = 0;
+    m_loc = 0;
+    m_line = 0;
+  endfunction
+
+  function automatic void model_ecc_apply(input ecc_chan_t tag_side, input ecc_chan_t data_side);
+    int found;
+    bit taken;
+    found = 0;
+    for (int s = 0; s < NS; s++) begin
+      if (data_side.valid[s]) begin
+        found++;
+        if (data_side.uncorr[s]) m_uncorr++;
+        else m_corr++;
+        if (data_side.uncorr[s] && !data_side.refetch[s]) m_irq[0] = 1'b1;
+        else m_irq[5] = 1'b1;
+      end
+      if (tag_side.valid[s]) begin
+        found++;
+        if (tag_side.uncorr[s]) m_uncorr++;
+        else m_corr++;
+        if (tag_side.uncorr[s]) m_irq[0] = 1'b1;
+        else m_irq[5] = 1'b1;
+      end
+    end
+    if (m_corr > 32'hFFFF_FFFF) m_corr = 32'hFFFF_FFFF;
+    if (m_uncorr > 32'hFFFF_FFFF) m_uncorr = 32'hFFFF_FFFF;
+    if (found == 0) return;
+    if (m_cap_valid || found > 1) m_info[7] = 1'b1;
+    if (m_cap_valid) return;
+    taken = 1'b0;
+    for (int pass = 0; pass < 2 && !taken; pass++) begin
+      for (int c = 0; c < 2 * NS && !taken; c++) begin
+        ecc_chan_t ch;
+        int s;
+        s  = c / 2;
+        ch = (c % 2 == 0) ? data_side : tag_side;
+        if (ch.valid[s] && (pass == 1 || ch.uncorr[s])) begin
+          logic [1:0] array;
+          array = ch.array[s*2+:2];
+          m_cap_valid = 1'b1;
+          m_info = ecc_info(spec_syndrome(array, ch.syndrome[s*8+:8]), m_info[7], ch.line_valid[s],
+                            2'(s), array, ch.uncorr[s]);
+          m_loc = spec_loc(array, ch.loc[s*16+:16], P_ROW_W);
+          m_line = ch.line_valid[s] ? ch.line[s*34+:34] : 34'd0;
+          taken = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic ecc_chan_t random_chan(input bit data_side, input int density);
+    ecc_chan_t ch;
+    for (int s = 0; s < NS; s++) begin
+      ch.valid[s] = ($urandom_range(99) < density);
+      ch.uncorr[s] = $urandom_range(1);
+      ch.refetch[s] = data_side && ch.uncorr[s] && $urandom_range(1);
+      ch.array[s*2+:2] = data_side ? 2'd1 : ($urandom_range(3) == 0 ? 2'd2 : 2'd0);
+      ch.loc[s*16+:16] = 16'($urandom());
+      ch.line_valid[s] = $urandom_range(1);
+      ch.line[s*34+:34] = {2'($urandom()), $urandom()};
+      ch.syndrome[s*8+:8] = 8'($urandom());
+    end
+    return ch;
+  endfunction
+
+  task automatic drive_ecc(input ecc_chan_t tag_side, input ecc_chan_t data_side);
+    @(posedge clk);
+    ev_tecc_valid      <= tag_side.valid;
+    ev_tecc_uncorr     <= tag_side.uncorr;
+    ev_tecc_array      <= tag_side.array;
+    ev_tecc_loc        <= tag_side.loc;
+    ev_tecc_line_valid <= tag_side.line_valid;
+    ev_tecc_line       <= tag_side.line;
+    ev_tecc_syndrome   <= tag_side.syndrome;
+    ev_ecc_valid       <= data_side.valid;
+    ev_ecc_uncorr      <= data_side.uncorr;
+    ev_ecc_refetch     <= data_side.refetch;
+    ev_ecc_array       <= data_side.array;
+    ev_ecc_loc         <= data_side.loc;
+    ev_ecc_line_valid  <= data_side.line_valid;
+    ev_ecc_line        <= data_side.line;
+    ev_ecc_syndrome    <= data_side.syndrome;
+  endtask
+
+  task automatic idle_ecc();
+    @(posedge clk);
+    ev_tecc_valid  <= '0;
+    ev_tecc_uncorr <= '0;
+    ev_ecc_valid   <= '0;
+    ev_ecc_uncorr  <= '0;
+    ev_ecc_refetch <= '0;
+  endtask
+
+  task automatic compare_ecc(input string what);
+    expect_rd(12'h050, 32'(m_corr), {"ECC_CORR ", what});
+    expect_rd(12'h054, 32'(m_uncorr), {"ECC_UNCORR ", what});
+    expect_rd(12'h058, m_info, {"ECC_INFO ", what});
+    expect_rd(12'h05C, m_loc, {"ECC_LOC ", what});
+    expect_rd(12'h060, {m_line[25:0], 6'd0}, {"ECC_ADDR_L ", what});
+    expect_rd(12'h064, {24'd0, m_line[33:26]}, {"ECC_ADDR_H ", what});
+    expect_rd(12'h020, {25'd0, m_irq}, {"IRQ_STATUS ", what});
+  endtask
+
+  // Both channels of every slice, alone, together and in bursts of cycles.
+  task automatic test_ecc_channels();
+    ecc_chan_t none;
+    ecc_chan_t tag_side;
+    ecc_chan_t data_side;
+    none = random_chan(1'b0, 0);
+    wr(12'h058, 32'h0);
+    wr(12'h020, 32'h7F);
+    model_ecc_clear();
+    m_irq = '0;
+
+    // one channel of one slice at a time
+    for (int c = 0; c < 2 * NS; c++) begin
+      tag_side  = none;
+      data_side = none;
+      if (c % 2) begin
+        tag_side = random_chan(1'b0, 100);
+        tag_side.valid = 4'(1 << (c / 2));
+      end else begin
+        data_side = random_chan(1'b1, 100);
+        data_side.valid = 4'(1 << (c / 2));
+      end
+      drive_ecc(tag_side, data_side);
+      idle_ecc();
+      model_ecc_apply(tag_side, data_side);
+      settle();
+      compare_ecc($sformatf("channel %0d alone", c));
+      wr(12'h058, 32'h0);
+      wr(12'h020, 32'h7F);
+      model_ecc_clear();
+      m_irq = '0;
+    end
+
+    // tag and data side of one slice in one cycle count twice
+    tag_side = random_chan(1'b0, 100);
+    data_side = random_chan(1'b1, 100);
+    tag_side.valid = 4'b0100;
+    tag_side.uncorr = 4'b0100;
+    data_side.valid = 4'b0100;
+    data_side.uncorr = 4'b0000;
+    drive_ecc(tag_side, data_side);
+    idle_ecc();
+    model_ecc_apply(tag_side, data_side);
+    settle();
+    compare_ecc("both sides of slice 2");
+    if (m_uncorr != 1 || m_corr != 1 || m_info[3:2] != tag_side.array[5:4])
+      $fatal(1, "reference model: both sides of slice 2");
+
+    // every channel at once, all eight counted
+    tag_side = random_chan(1'b0, 100);
+    data_side = random_chan(1'b1, 100);
+    drive_ecc(tag_side, data_side);
+    idle_ecc();
+    model_ecc_apply(tag_side, data_side);
+    settle();
+    compare_ecc("eight channels");
+
+    // random events, some in consecutive cycles, with clears between
+    for (int n = 0; n < 400; n++) begin
+      int burst;
+      if (n % 25 == 0) begin
+        wr(12'h058, 32'h0, 1'b0, 4'($urandom()));
+        wr(12'h020, 32'h7F);
+        model_ecc_clear();
+        m_irq = '0;
+      end
+      burst = $urandom_range(1, 3);
+      for (int k = 0; k < burst; k++) begin
+        tag_side  = random_chan(1'b0, 30);
+        data_side = random_chan(1'b1, 30);
+        drive_ecc(tag_side, data_side);
+        model_ecc_apply(tag_side, data_side);
+      end
+      idle_ecc();
+      settle();
+      compare_ecc($sformatf("random step %0d", n));
+    end
+
+    // counts saturate when eight errors arrive near the top
+    @(posedge clk);
+    u_dut.u_ecc.ecc_corr_count_q = 32'hFFFF_FFFA;
+    u_dut.u_ecc.ecc_uncorr_count_q = 32'hFFFF_FFFC;
+    m_corr = 32'hFFFF_FFFA;
+    m_uncorr = 32'hFFFF_FFFC;
+    tag_side = random_chan(1'b0, 100);
+    data_side = random_chan(1'b1, 100);
+    tag_side.uncorr = 4'b0000;
+    data_side.uncorr = 4'b0011;
+    data_side.refetch = 4'b0000;
+    drive_ecc(tag_side, data_side);
+    idle_ecc();
+    model_ecc_apply(tag_side, data_side);
+    settle();
+    compare_ecc("saturation");
+    if (m_corr != 32'hFFFF_FFFF || m_uncorr != 32'hFFFF_FFFE)
+      $fatal(1, "reference model: saturation");
+    wr(12'h058, 32'h0);
+    wr(12'h020, 32'h7F);
+  endtask
+
   // MAIN SEQUENCE
   // Inputs get their idle values after time 0, so every combinational block
   // of the unit sees an event.
@@ -1136,7 +1564,8 @@ module tb_regs;
     kc_epoch = 1'b0;
     key_ready = 1'b0;
     st_transition = 1'b0;
-    st_reloc_ptr = '0;
+    sl_reloc_ptr = '0;
+    sl_loss = '0;
     st_epoch_count = '0;
     st_epoch_done = 1'b0;
     mnt_done = 1'b0;
@@ -1147,6 +1576,13 @@ module tb_regs;
     ev_miss_valid = '0;
     ev_miss_part = '0;
     occ = '0;
+    ev_tecc_valid = '0;
+    ev_tecc_uncorr = '0;
+    ev_tecc_array = '0;
+    ev_tecc_loc = '0;
+    ev_tecc_line_valid = '0;
+    ev_tecc_line = '0;
+    ev_tecc_syndrome = '0;
     ev_ecc_valid = '0;
     ev_ecc_uncorr = '0;
     ev_ecc_array = '0;
@@ -1207,6 +1643,8 @@ module tb_regs;
     test_ecc_log();
     test_ecc_loc();
     test_refetch_status();
+    test_loss();
+    test_ecc_channels();
     test_build();
     $display("checked %0d registers", table_regs.size());
     if (errors == 0) $display("TEST PASSED tb_regs");
