@@ -75,7 +75,11 @@ module bslc_sctl_chk #(
     input logic [     16*39-1:0] tag_entry_s8,
     input logic [   MSHRS-1:0] mshr_install,
     input logic [   ROW_W-1:0] mshr_rows         [MSHRS],
-    input logic                sl_reloc_done
+    input logic                sl_reloc_done,
+    input logic                kc_epoch,
+    input logic [16*ROW_W-1:0] rows_a_s4,
+    input logic [16*ROW_W-1:0] rows_b_s4,
+    input logic [        15:0] fixed_s4
 );
 
   localparam logic [1:0] SRC_DEMAND = 2'd0;
@@ -348,6 +352,25 @@ module bslc_sctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cap_commit_s8 |-> since_step > S4_STAY_MAX)
   else $error("%m: pointer stepped %0d cycles after the last step", since_step);
 
+  // The row each bank takes at S4 is the one the pointer in force gives.
+  logic [15:0] row_select_bad;
+  always_comb begin
+    for (int b = 0; b < 16; b++) begin
+      logic [ROW_W-1:0] cur_row;
+      logic [ROW_W-1:0] next_row;
+      logic [ROW_W-1:0] want;
+      cur_row  = kc_epoch ? rows_b_s4[ROW_W*b+:ROW_W] : rows_a_s4[ROW_W*b+:ROW_W];
+      next_row = kc_epoch ? rows_a_s4[ROW_W*b+:ROW_W] : rows_b_s4[ROW_W*b+:ROW_W];
+      want = (trans_active && int'(cur_row) < int'(reloc_ptr)) ? next_row : cur_row;
+      row_select_bad[b] = !fixed_s4[b] && (rows_s4[ROW_W*b+:ROW_W] != want);
+    end
+  end
+
+  a_row_select_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_go |-> row_select_bad == 0)
+  else $error("%m: S4 row select disagrees with pointer %0d in banks %04x", $sampled(reloc_ptr),
+              $sampled(row_select_bad));
+
   // STOPPED ROW
   // The decision at S7 used the stop of S6, two cycles before S8.
   // A fill writes its own line, a valid entry that an ECC repair never holds.
@@ -525,5 +548,9 @@ bind bslc_sctl bslc_sctl_chk #(
     .tag_entry_s8      (sctl_tag_entry_s8),
     .mshr_install      (u_mshr.mshr_install_q),
     .mshr_rows         (u_mshr.mshr_row_q),
-    .sl_reloc_done     (sl_reloc_done)
+    .sl_reloc_done     (sl_reloc_done),
+    .kc_epoch          (kc_epoch),
+    .rows_a_s4         (u_pipe.pipe_rows_a_s4),
+    .rows_b_s4         (u_pipe.pipe_rows_b_s4),
+    .fixed_s4          (u_pipe.pipe_fixed_s4)
 );

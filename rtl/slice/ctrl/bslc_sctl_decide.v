@@ -253,7 +253,6 @@ module bslc_sctl_decide #(
     end
   endfunction
 
-  // The request's slot, port and token ride in every entry.
   function [SCTL_Q_W-1:0] make_q;
     input dop;
     input [3:0] kind;
@@ -268,9 +267,6 @@ module bslc_sctl_decide #(
       make_q[SCTL_Q_DOP_BIT] = dop;
       make_q[SCTL_Q_KIND_LSB+:SCTL_Q_KIND_W] = kind;
       make_q[SCTL_Q_LOC_LSB+:14] = loc;
-      make_q[SCTL_Q_WSLOT_LSB+:5] = lk_wslot;
-      make_q[SCTL_Q_PORT_LSB+:2] = lk_port;
-      make_q[SCTL_Q_TOKEN_LSB+:7] = lk_token;
       make_q[SCTL_Q_MSHR_LSB+:6] = mshr;
       make_q[SCTL_Q_TAG_LSB+:32] = tag;
       make_q[SCTL_Q_DIRTY_BIT] = dirty;
@@ -289,6 +285,15 @@ module bslc_sctl_decide #(
   localparam [4:0] Q_READ_FILL = 5'b00111;
   localparam [4:0] Q_MERGE_FILL = 5'b01011;
   localparam [4:0] Q_READ_AROUND = 5'b00101;
+
+  // The request's slot, port and token ride in every entry.
+  reg [SCTL_Q_W-1:0] lk_q_base;
+  always @* begin
+    lk_q_base = {SCTL_Q_W{1'b0}};
+    lk_q_base[SCTL_Q_WSLOT_LSB+:5] = lk_wslot;
+    lk_q_base[SCTL_Q_PORT_LSB+:2] = lk_port;
+    lk_q_base[SCTL_Q_TOKEN_LSB+:7] = lk_token;
+  end
 
   wire [13:0] lk_hit_loc = make_loc(lk_hit_way, lk_hit_row);
   wire [13:0] lk_vic_loc = make_loc(lk_vic_way, lk_vic_row);
@@ -572,8 +577,8 @@ module bslc_sctl_decide #(
     sctl_mshr_way_s8       <= lk_vic_way;
     sctl_mshr_row_s8       <= lk_vic_row;
     sctl_mshr_install_s8   <= lk_mshr_install;
-    sctl_q1_s8             <= lk_q1;
-    sctl_q2_s8             <= lk_q2;
+    sctl_q1_s8             <= lk_q1 | lk_q_base;
+    sctl_q2_s8             <= lk_q2 | lk_q_base;
     sctl_retry_slot_s8     <= (lk_src == SCTL_SRC_REPLAY) ? lk_ref[4:0] : retry_free_slot;
     sctl_hold_kind_s8      <= lk_hold_kind;
     sctl_hold_idx_s8       <= lk_hold_idx;
