@@ -79,7 +79,10 @@ module bslc_sctl_chk #(
     input logic                kc_epoch,
     input logic [16*ROW_W-1:0] rows_a_s4,
     input logic [16*ROW_W-1:0] rows_b_s4,
-    input logic [        15:0] fixed_s4
+    input logic [        15:0] fixed_s4,
+    input logic [        15:0] ecc_err_s7,
+    input logic                pass_again_s8,
+    input logic                cap_retry_s8
 );
 
   localparam logic [1:0] SRC_DEMAND = 2'd0;
@@ -206,7 +209,9 @@ module bslc_sctl_chk #(
 
   // A line is resident at most once.
   a_hit_once :
-  assert property (@(posedge clk) disable iff (!rst_n) v_s7 |-> $onehot0(hit_vec_s7))
+  assert property (@(posedge clk) disable iff (!rst_n) v_s7 && ecc_err_s7 == 0 |-> $onehot0(
+      hit_vec_s7
+  ))
   else $error("%m: line found in two banks");
 
   // CREDIT COUNTERS
@@ -260,7 +265,7 @@ module bslc_sctl_chk #(
       pass_inflight <= pass_inflight + int'(take_pass) - int'(v_s8 && src_s8 == SRC_PASS);
       reloc_inflight <= reloc_inflight + int'(take_reloc) - int'(v_s8 && src_s8 == SRC_RELOC);
       capture_inflight <= capture_inflight + int'(take_reloc && reloc_capture) -
-          int'(cap_commit_s8);
+          int'(cap_commit_s8 || cap_retry_s8);
       demand_inflight <= demand_inflight + int'(take_demand) - int'(v_s8 && src_s8 == SRC_DEMAND);
       dop_outstanding <= dop_outstanding + int'(sctl_dop_valid) - int'(sdat_dop_credit);
     end
@@ -268,7 +273,7 @@ module bslc_sctl_chk #(
 
   a_pass_release_match :
   assert property (@(posedge clk) disable iff (!rst_n)
-      v_s8 |-> (pass_release_s8 == (src_s8 == SRC_PASS)))
+      v_s8 |-> ((pass_release_s8 || pass_again_s8) == (src_s8 == SRC_PASS)))
   else $error("%m: S8 pass and MSHR release disagree");
 
   a_mshr_conservation :
@@ -466,7 +471,7 @@ module bslc_sctl_chk #(
 
   a_move_no_other_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      v_s7 && src_s7 == SRC_RELOC && !op_s7_capture |-> hit_vec_s7 == 0)
+      v_s7 && src_s7 == SRC_RELOC && !op_s7_capture && ecc_err_s7 == 0 |-> hit_vec_s7 == 0)
   else $error("%m: destination pass found its line in another bank");
 
 endmodule
@@ -527,7 +532,7 @@ bind bslc_sctl bslc_sctl_chk #(
     .dopq_count        (sctl_dopq_count),
     .q1_valid_s8       (sctl_q1_valid_s8),
     .q2_valid_s8       (sctl_q2_valid_s8),
-    .trans_active      (kc_trans_active),
+    .trans_active      (sctl_trans_q),
     .reloc_ptr         (reloc_ptr),
     .reloc_stop        (u_reloc.reloc_stop_q),
     .cap_commit_s8     (sctl_cap_commit_s8),
@@ -549,8 +554,11 @@ bind bslc_sctl bslc_sctl_chk #(
     .mshr_install      (u_mshr.mshr_install_q),
     .mshr_rows         (u_mshr.mshr_row_q),
     .sl_reloc_done     (sl_reloc_done),
-    .kc_epoch          (kc_epoch),
+    .kc_epoch          (sctl_epoch_q),
     .rows_a_s4         (u_pipe.pipe_rows_a_s4),
     .rows_b_s4         (u_pipe.pipe_rows_b_s4),
-    .fixed_s4          (u_pipe.pipe_fixed_s4)
+    .fixed_s4          (u_pipe.pipe_fixed_s4),
+    .ecc_err_s7        (u_decide.lk_ecc_err),
+    .pass_again_s8     (sctl_pass_again_s8),
+    .cap_retry_s8      (sctl_cap_retry_s8)
 );

@@ -391,6 +391,22 @@ module tb_sctl_reloc_harness #(
   int         wbt_waiting    [$];
   int         pop_percent = 70;
 
+  // TAG BIT FLIPS
+  // With +flips=N one stored bit of a random tag word is flipped every N
+  // cycles while traffic runs. Every op that reads it drops its decision,
+  // repairs the word and goes round again. A flip not yet repaired is undone
+  // before a walk.
+  typedef struct {
+    int          bank;
+    int          row;
+    logic [45:0] flipped;
+    logic [45:0] orig;
+  } flip_t;
+
+  flip_t flips[$];
+  int flip_period = 0;
+  int ecc_events = 0;
+
   // COVERAGE COUNTS
   int swap_writes = 0;
   int swap_reads = 0;
@@ -414,7 +430,9 @@ module tb_sctl_reloc_harness #(
       if (dut.sctl_retry_push_s8 && dut.sctl_hold_kind_s8 == 3'd6) row_holds++;
       if (dut.sctl_cap_commit_s8) captures++;
       if (dut.sctl_move_fail_s8) failed_moves++;
-      if (ev_ecc_valid) fail("tag ECC event without an injected error");
+      if (ev_ecc_valid && (ev_ecc_uncorr || flip_period == 0))
+        fail("tag ECC event that no injected error explains");
+      ecc_events += int'(ev_ecc_valid);
       if (sl_loss) fail("loss flag raised without an error");
 
       // Arrivals.
@@ -618,6 +636,54 @@ module tb_sctl_reloc_harness #(
     endcase
   endfunction
 
+  task automatic tag_mem_write(int b, int r, logic [45:0] v);
+    case (b)
+      0: dut.g_bank[0].u_tag_ram.mem[r] = v;
+      1: dut.g_bank[1].u_tag_ram.mem[r] = v;
+      2: dut.g_bank[2].u_tag_ram.mem[r] = v;
+      3: dut.g_bank[3].u_tag_ram.mem[r] = v;
+      4: dut.g_bank[4].u_tag_ram.mem[r] = v;
+      5: dut.g_bank[5].u_tag_ram.mem[r] = v;
+      6: dut.g_bank[6].u_tag_ram.mem[r] = v;
+      7: dut.g_bank[7].u_tag_ram.mem[r] = v;
+      8: dut.g_bank[8].u_tag_ram.mem[r] = v;
+      9: dut.g_bank[9].u_tag_ram.mem[r] = v;
+      10: dut.g_bank[10].u_tag_ram.mem[r] = v;
+      11: dut.g_bank[11].u_tag_ram.mem[r] = v;
+      12: dut.g_bank[12].u_tag_ram.mem[r] = v;
+      13: dut.g_bank[13].u_tag_ram.mem[r] = v;
+      14: dut.g_bank[14].u_tag_ram.mem[r] = v;
+      15: dut.g_bank[15].u_tag_ram.mem[r] = v;
+      default: ;
+    endcase
+  endtask
+
+  // Flips land between clock edges, away from the array's own writes.
+  always @(negedge clk) begin
+    if (rst_n && traffic_on && flip_period > 0 && ($urandom_range(flip_period - 1) == 0)) begin
+      automatic flip_t f;
+      automatic int bit_index = $urandom_range(45);
+      f.bank = $urandom_range(15);
+      f.row = $urandom_range(ROWS - 1);
+      f.orig = tag_mem_read(f.bank, f.row);
+      f.flipped = f.orig ^ (46'd1 << bit_index);
+      // One flip per word, so no word ever holds two.
+      foreach (flips[i]) if (flips[i].bank == f.bank && flips[i].row == f.row) f.bank = -1;
+      if (f.bank >= 0) begin
+        tag_mem_write(f.bank, f.row, f.flipped);
+        flips.push_back(f);
+      end
+    end
+  end
+
+  task automatic undo_flips();
+    foreach (flips[i]) begin
+      if (tag_mem_read(flips[i].bank, flips[i].row) === flips[i].flipped)
+        tag_mem_write(flips[i].bank, flips[i].row, flips[i].orig);
+    end
+    flips.delete();
+  endtask
+
   // IDLE AND RESIDENCY
   function automatic bit model_idle();
     return outstanding.size() == 0 && dopq.size() == 0 && fetches.size() == 0 &&
@@ -642,6 +708,7 @@ module tb_sctl_reloc_harness #(
     int count[16];
     int ptr = int'(sl_reloc_ptr);
     bit cur = kc_epoch;
+    undo_flips();
     for (int p = 0; p < 16; p++) count[p] = 0;
     if (!kc_trans_active && ptr != 0) fail($sformatf("%s: pointer %0d outside a transition", when, ptr));
     for (int b = 0; b < 16; b++) begin
@@ -711,6 +778,7 @@ module tb_sctl_reloc_harness #(
     for (int k = 0; k < 512; k++) free_keys.push_back(k);
     for (int l = 0; l < LOCS; l++) data[l] = 'x;
     if (!$value$plusargs("lines=%d", lines)) lines = 12 * ROWS;
+    if (!$value$plusargs("flips=%d", flip_period)) flip_period = 0;
     if ($value$plusargs("hot=%d", seed_lines)) lines = seed_lines;
     for (int i = 0; i < lines; i++) pool.push_back($urandom() & 32'h3FFF_FFFF);
     repeat (3) @(posedge clk);
@@ -740,7 +808,8 @@ module tb_sctl_reloc_harness #(
              transitions, captures, swap_reads, swap_dirty, failed_moves);
     $display("swap writes %0d, tracker line holds %0d, location holds %0d, row holds %0d",
              swap_writes, line_holds, loc_holds, row_holds);
-    $display("requests %0d, victims %0d", completed, victims);
+    $display("requests %0d, victims %0d, tag ECC events %0d", completed, victims, ecc_events);
+    if (flip_period > 0 && ecc_events == 0) fail("no injected tag error was found");
     if (transitions != 5) fail($sformatf("%0d transitions ended, expected 5", transitions));
     if (captures != 5 * ROWS) fail($sformatf("%0d rows captured, expected %0d", captures, 5 * ROWS));
     if (swap_reads == 0) fail("no line was moved");

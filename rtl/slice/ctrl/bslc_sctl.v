@@ -131,6 +131,24 @@ module bslc_sctl #(
     end
   end
 
+  // EPOCH VIEW
+  // The epoch and the transition flag are taken one cycle late, so their
+  // port delay never meets the I3 compares or the S7 decision. Nothing moves
+  // at the flip, because every tracker is free and the pointer has passed the
+  // last row, so the slice may see it a cycle after key control.
+  reg sctl_epoch_q;
+  reg sctl_trans_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sctl_epoch_q <= 1'b0;
+      sctl_trans_q <= 1'b0;
+    end else begin
+      sctl_epoch_q <= kc_epoch;
+      sctl_trans_q <= kc_trans_active;
+    end
+  end
+
   // TAG CLEAR AFTER RESET
   reg [ROW_W-1:0] sctl_init_row_q;
   reg             sctl_init_busy_q;
@@ -288,8 +306,8 @@ module bslc_sctl #(
       .tag_s0         (sctl_tag_s0),
       .key_a          (sctl_key_a_q),
       .key_b          (sctl_key_b_q),
-      .kc_epoch       (kc_epoch),
-      .kc_trans_active(kc_trans_active),
+      .kc_epoch       (sctl_epoch_q),
+      .kc_trans_active(sctl_trans_q),
       .reloc_ptr_next (reloc_ptr_next),
       .v_i1           (sctl_v_i1),
       .v_i2           (sctl_v_i2),
@@ -463,6 +481,8 @@ module bslc_sctl #(
   wire               sctl_move_fail_s8;
   wire               sctl_swap_wr_s8;
   wire [        3:0] sctl_swap_wr_trk_s8;
+  wire               sctl_pass_again_s8;
+  wire               sctl_cap_retry_s8;
 
   bslc_sctl_mshr #(
       .MSHRS(MSHRS),
@@ -478,6 +498,7 @@ module bslc_sctl #(
       .mshr_alloc_install  (sctl_mshr_install_s8),
       .mshr_pass_release   (sctl_pass_release_s8),
       .mshr_pass_idx_s8    (sctl_ref_s8),
+      .mshr_pass_again     (sctl_pass_again_s8),
       .sdat_mshr_done      (sdat_mshr_done),
       .sdat_mshr_done_idx  (sdat_mshr_done_idx),
       .sdat_mshr_done_resp (sdat_mshr_done_resp),
@@ -546,7 +567,7 @@ module bslc_sctl #(
       .trk_busy               (trk_busy),
       .trk_line_lock          (trk_line_lock),
       .trk_gen                (trk_gen),
-      .kc_trans_active        (kc_trans_active),
+      .kc_trans_active        (sctl_trans_q),
       .reloc_ptr              (reloc_ptr),
       .retry_cmp_tag_s6       (sctl_tag_s6),
       .retry_match_s7         (retry_match_s7),
@@ -580,7 +601,7 @@ module bslc_sctl #(
   ) u_prng (
       .clk      (clk),
       .rst_n    (rst_n),
-      .prng_key (kc_epoch ? sctl_key_b_q : sctl_key_a_q),
+      .prng_key (sctl_epoch_q ? sctl_key_b_q : sctl_key_a_q),
       .prng_run (blk_init_done),
       .prng_bits(prng_bits)
   );
@@ -592,7 +613,7 @@ module bslc_sctl #(
   ) u_reloc (
       .clk                (clk),
       .rst_n              (rst_n),
-      .kc_trans_active    (kc_trans_active),
+      .kc_trans_active    (sctl_trans_q),
       .cfg_reloc_period   (cfg_reloc_period),
       .take_demand        (sctl_take_demand),
       .reloc_req          (reloc_req),
@@ -606,6 +627,7 @@ module bslc_sctl #(
       .reloc_probe_row    (reloc_probe_row),
       .mshr_row_busy      (mshr_row_busy),
       .cap_commit_s8      (sctl_cap_commit_s8),
+      .cap_retry_s8       (sctl_cap_retry_s8),
       .cap_vec_s8         (sctl_cap_vec_s8),
       .cap_entry_s8       (sctl_tag_entry_s8),
       .move_commit_s8     (sctl_move_commit_s8),
@@ -650,7 +672,7 @@ module bslc_sctl #(
       .lk_rows_s7             (sctl_rows_s7),
       .lk_epoch_s7            (sctl_epoch_s7),
       .lk_owner_s7            (sctl_owner_s7),
-      .kc_epoch               (kc_epoch),
+      .kc_epoch               (sctl_epoch_q),
       .loss                   (sctl_loss_q),
       .lk_rdata_s7            (sctl_rdata_s7),
       .mshr_loc_lock_s7       (mshr_loc_lock_s7),
@@ -723,7 +745,9 @@ module bslc_sctl #(
       .sctl_move_commit_s8    (sctl_move_commit_s8),
       .sctl_move_fail_s8      (sctl_move_fail_s8),
       .sctl_swap_wr_s8        (sctl_swap_wr_s8),
-      .sctl_swap_wr_trk_s8    (sctl_swap_wr_trk_s8)
+      .sctl_swap_wr_trk_s8    (sctl_swap_wr_trk_s8),
+      .sctl_pass_again_s8     (sctl_pass_again_s8),
+      .sctl_cap_retry_s8      (sctl_cap_retry_s8)
   );
 
   // S8 DATA-OP QUEUE

@@ -51,30 +51,30 @@ module bslc_sctl_decide #(
     output reg [      4:0] sctl_wslot_s8,
     output reg             sctl_wfull_s8,
     output reg [      5:0] sctl_ref_s8,
-    output reg [      1:0] sctl_act_s8,
-    output reg             sctl_ev_hit_s8,
-    output reg             sctl_ev_miss_s8,
-    output reg [     15:0] sctl_tag_we_s8,
+    output     [      1:0] sctl_act_s8,
+    output                 sctl_ev_hit_s8,
+    output                 sctl_ev_miss_s8,
+    output     [     15:0] sctl_tag_we_s8,
     output reg [16*39-1:0] sctl_tag_entry_s8,
     output reg [ 16*5-1:0] sctl_owner_s8,
-    output reg             sctl_mshr_alloc_s8,
+    output                 sctl_mshr_alloc_s8,
     output reg [      5:0] sctl_mshr_idx_s8,
     output reg [      3:0] sctl_mshr_way_s8,
     output reg [ROW_W-1:0] sctl_mshr_row_s8,
     output reg             sctl_mshr_install_s8,
-    output reg             sctl_pass_release_s8,
-    output reg             sctl_q1_valid_s8,
+    output                 sctl_pass_release_s8,
+    output                 sctl_q1_valid_s8,
     output reg [    101:0] sctl_q1_s8,
-    output reg             sctl_q2_valid_s8,
+    output                 sctl_q2_valid_s8,
     output reg [    101:0] sctl_q2_s8,
-    output reg             sctl_retry_push_s8,
-    output reg             sctl_retry_new_s8,
+    output                 sctl_retry_push_s8,
+    output                 sctl_retry_new_s8,
     output reg [      4:0] sctl_retry_slot_s8,
-    output reg [      2:0] sctl_hold_kind_s8,
+    output     [      2:0] sctl_hold_kind_s8,
     output reg [     10:0] sctl_hold_idx_s8,
     output reg [      1:0] sctl_hold_gen_s8,
-    output reg             sctl_retry_leave_s8,
-    output reg             sctl_poison_clear_s8,
+    output                 sctl_retry_leave_s8,
+    output                 sctl_poison_clear_s8,
     output reg [      7:0] sctl_poison_vec_s8,
     output reg             sctl_ecc_valid_s8,
     output reg             sctl_ecc_uncorr_s8,
@@ -83,16 +83,18 @@ module bslc_sctl_decide #(
     output reg [      6:0] sctl_ecc_syndrome_s8,
     output reg             sctl_ecc_line_valid_s8,
     output reg [     31:0] sctl_ecc_tag_s8,
-    output reg             sctl_mshr_ret_s8,
-    output reg             sctl_wbt_ret_s8,
-    output reg [      1:0] sctl_dop_ret_s8,
-    output reg             sctl_retry_ret_s8,
-    output reg             sctl_cap_commit_s8,
+    output                 sctl_mshr_ret_s8,
+    output                 sctl_wbt_ret_s8,
+    output     [      1:0] sctl_dop_ret_s8,
+    output                 sctl_retry_ret_s8,
+    output                 sctl_cap_commit_s8,
     output reg [     15:0] sctl_cap_vec_s8,
-    output reg             sctl_move_commit_s8,
-    output reg             sctl_move_fail_s8,
-    output reg             sctl_swap_wr_s8,
-    output reg [      3:0] sctl_swap_wr_trk_s8
+    output                 sctl_move_commit_s8,
+    output                 sctl_move_fail_s8,
+    output                 sctl_swap_wr_s8,
+    output reg [      3:0] sctl_swap_wr_trk_s8,
+    output                 sctl_pass_again_s8,
+    output                 sctl_cap_retry_s8
 );
 
   // Shared include files hold more constants than one module uses.
@@ -128,6 +130,7 @@ module bslc_sctl_decide #(
 
   // TAG CHECK
   wire [16*TE_W-1:0] lk_ent;
+  wire [16*TE_W-1:0] lk_corr;
   wire [      15:0] lk_ent_valid;
   wire [      15:0] lk_ecc_single;
   wire [      15:0] lk_ecc_double;
@@ -161,6 +164,7 @@ module bslc_sctl_decide #(
       .over_cap_s7     (over_cap_s7),
       .prng_bits       (prng_bits),
       .lk_ent          (lk_ent),
+      .lk_corr         (lk_corr),
       .lk_ent_valid    (lk_ent_valid),
       .lk_ecc_single   (lk_ecc_single),
       .lk_ecc_double   (lk_ecc_double),
@@ -485,12 +489,9 @@ module bslc_sctl_decide #(
     end
   end
 
-  // ECC WRITE-BACK
-  // Banks the op does not write get their corrected entry back, or an invalid
-  // entry when the error is uncorrectable.
+  // ERROR REPORT
   wire        lk_commit = !lk_act_retry && !lk_act_squash;
   wire [15:0] lk_op_we_final = lk_commit ? lk_op_we : 16'd0;
-  wire [15:0] lk_ecc_we = (lk_ecc_single | lk_ecc_double) & ~lk_op_we_final;
 
   reg  [ 3:0] lk_ecc_bank;
   reg         lk_ecc_any_double;
@@ -516,57 +517,127 @@ module bslc_sctl_decide #(
   wire lk_q2_use = lk_commit && lk_q2_valid;
   wire lk_q2_dop = lk_q2_use && lk_q2[SCTL_Q_DOP_BIT];
   wire lk_wbt_use = (lk_q1_use && lk_q1[SCTL_Q_LOCK_BIT]) || (lk_q2_use && lk_q2[SCTL_Q_LOCK_BIT]);
+  wire [15:0] lk_ecc_err = lk_ecc_single | lk_ecc_double;
+
+  // The decision and the replay flag are registered apart. An op that read
+  // an entry with a nonzero syndrome drops its decision at S8, writes the
+  // repairs and goes round again, so the replay sees the corrected entries.
+  reg                        dc_replay_q;
+  reg [                 1:0] dc_act_q;
+  reg                        dc_ev_hit_q;
+  reg                        dc_ev_miss_q;
+  reg [                15:0] dc_op_we_q;
+  reg [                15:0] dc_err_q;
+  reg                        dc_mshr_alloc_q;
+  reg                        dc_pass_q;
+  reg                        dc_q1_use_q;
+  reg                        dc_q2_use_q;
+  reg                        dc_demand_q;
+  reg                        dc_replay_src_q;
+  reg                        dc_retry_q;
+  reg                        dc_commit_q;
+  reg [SCTL_HOLD_KIND_W-1:0] dc_hold_kind_q;
+  reg                        dc_poison_clear_q;
+  reg                        dc_held_mshr_q;
+  reg                        dc_held_data_q;
+  reg                        dc_mshr_used_q;
+  reg                        dc_wbt_used_q;
+  reg [                 1:0] dc_dop_used_q;
+  reg                        dc_capture_q;
+  reg                        dc_move_q;
+  reg                        dc_move_ok_q;
+  reg                        dc_swap_wr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sctl_valid_s8        <= 1'b0;
-      sctl_act_s8          <= SCTL_ACT_COMMIT;
-      sctl_ev_hit_s8       <= 1'b0;
-      sctl_ev_miss_s8      <= 1'b0;
-      sctl_tag_we_s8       <= 16'd0;
-      sctl_mshr_alloc_s8   <= 1'b0;
-      sctl_pass_release_s8 <= 1'b0;
-      sctl_q1_valid_s8     <= 1'b0;
-      sctl_q2_valid_s8     <= 1'b0;
-      sctl_retry_push_s8   <= 1'b0;
-      sctl_retry_new_s8    <= 1'b0;
-      sctl_retry_leave_s8  <= 1'b0;
-      sctl_poison_clear_s8 <= 1'b0;
-      sctl_ecc_valid_s8    <= 1'b0;
-      sctl_mshr_ret_s8     <= 1'b0;
-      sctl_wbt_ret_s8      <= 1'b0;
-      sctl_dop_ret_s8      <= 2'd0;
-      sctl_retry_ret_s8    <= 1'b0;
-      sctl_cap_commit_s8   <= 1'b0;
-      sctl_move_commit_s8  <= 1'b0;
-      sctl_move_fail_s8    <= 1'b0;
-      sctl_swap_wr_s8      <= 1'b0;
+      sctl_valid_s8     <= 1'b0;
+      sctl_ecc_valid_s8 <= 1'b0;
+      dc_replay_q       <= 1'b0;
+      dc_act_q          <= SCTL_ACT_COMMIT;
+      dc_ev_hit_q       <= 1'b0;
+      dc_ev_miss_q      <= 1'b0;
+      dc_op_we_q        <= 16'd0;
+      dc_err_q          <= 16'd0;
+      dc_mshr_alloc_q   <= 1'b0;
+      dc_pass_q         <= 1'b0;
+      dc_q1_use_q       <= 1'b0;
+      dc_q2_use_q       <= 1'b0;
+      dc_demand_q       <= 1'b0;
+      dc_replay_src_q   <= 1'b0;
+      dc_retry_q        <= 1'b0;
+      dc_commit_q       <= 1'b0;
+      dc_hold_kind_q    <= SCTL_HOLD_NONE;
+      dc_poison_clear_q <= 1'b0;
+      dc_held_mshr_q    <= 1'b0;
+      dc_held_data_q    <= 1'b0;
+      dc_mshr_used_q    <= 1'b0;
+      dc_wbt_used_q     <= 1'b0;
+      dc_dop_used_q     <= 2'd0;
+      dc_capture_q      <= 1'b0;
+      dc_move_q         <= 1'b0;
+      dc_move_ok_q      <= 1'b0;
+      dc_swap_wr_q      <= 1'b0;
     end else begin
-      sctl_valid_s8 <= lk_valid_s7;
-      sctl_act_s8 <= lk_act_squash ? SCTL_ACT_SQUASH : lk_act_retry ? SCTL_ACT_RETRY : SCTL_ACT_COMMIT;
-      sctl_ev_hit_s8 <= lk_valid_s7 && lk_commit && lk_ev_hit;
-      sctl_ev_miss_s8 <= lk_valid_s7 && lk_commit && lk_ev_miss;
-      sctl_tag_we_s8 <= lk_valid_s7 ? (lk_op_we_final | lk_ecc_we) : 16'd0;
-      sctl_mshr_alloc_s8 <= lk_valid_s7 && lk_commit && lk_mshr_alloc;
-      sctl_pass_release_s8 <= lk_valid_s7 && lk_pass;
-      sctl_q1_valid_s8 <= lk_valid_s7 && lk_q1_use;
-      sctl_q2_valid_s8 <= lk_valid_s7 && lk_q2_use;
-      sctl_retry_push_s8 <= (lk_demand || lk_replay) && lk_act_retry;
-      sctl_retry_new_s8 <= lk_demand && lk_act_retry;
-      sctl_retry_leave_s8 <= lk_replay && lk_commit;
-      sctl_poison_clear_s8 <= lk_valid_s7 && lk_commit && lk_poison_clear;
-      sctl_ecc_valid_s8 <= lk_valid_s7 && |(lk_ecc_single | lk_ecc_double);
-      sctl_mshr_ret_s8 <= lk_held_mshr && !(lk_commit && lk_mshr_alloc);
-      sctl_wbt_ret_s8 <= lk_held_data && !lk_wbt_use;
-      sctl_dop_ret_s8 <= lk_held_data ? (2'd2 - {1'b0, lk_q1_use} - {1'b0, lk_q2_dop}) : 2'd0;
-      sctl_retry_ret_s8 <= (lk_demand && !lk_act_retry) || (lk_replay && lk_commit);
-      sctl_cap_commit_s8 <= lk_valid_s7 && lk_capture;
-      sctl_move_commit_s8 <= lk_valid_s7 && lk_move && lk_has_victim;
-      sctl_move_fail_s8 <= lk_valid_s7 && lk_move && !lk_has_victim;
-      sctl_swap_wr_s8 <= lk_valid_s7 && lk_commit && lk_swap_wr;
+      sctl_valid_s8     <= lk_valid_s7;
+      sctl_ecc_valid_s8 <= lk_valid_s7 && |lk_ecc_err;
+      dc_replay_q       <= lk_valid_s7 && |lk_ecc_err && !lk_act_squash;
+      dc_act_q <= lk_act_squash ? SCTL_ACT_SQUASH : lk_act_retry ? SCTL_ACT_RETRY : SCTL_ACT_COMMIT;
+      dc_ev_hit_q       <= lk_valid_s7 && lk_commit && lk_ev_hit;
+      dc_ev_miss_q      <= lk_valid_s7 && lk_commit && lk_ev_miss;
+      dc_op_we_q        <= lk_valid_s7 ? lk_op_we_final : 16'd0;
+      dc_err_q          <= lk_valid_s7 ? lk_ecc_err : 16'd0;
+      dc_mshr_alloc_q   <= lk_valid_s7 && lk_commit && lk_mshr_alloc;
+      dc_pass_q         <= lk_valid_s7 && lk_pass;
+      dc_q1_use_q       <= lk_valid_s7 && lk_q1_use;
+      dc_q2_use_q       <= lk_valid_s7 && lk_q2_use;
+      dc_demand_q       <= lk_demand;
+      dc_replay_src_q   <= lk_replay;
+      dc_retry_q        <= lk_act_retry;
+      dc_commit_q       <= lk_commit;
+      dc_hold_kind_q    <= lk_hold_kind;
+      dc_poison_clear_q <= lk_valid_s7 && lk_commit && lk_poison_clear;
+      dc_held_mshr_q    <= lk_held_mshr;
+      dc_held_data_q    <= lk_held_data;
+      dc_mshr_used_q    <= lk_commit && lk_mshr_alloc;
+      dc_wbt_used_q     <= lk_wbt_use;
+      dc_dop_used_q     <= {1'b0, lk_q1_use} + {1'b0, lk_q2_dop};
+      dc_capture_q      <= lk_valid_s7 && lk_capture;
+      dc_move_q         <= lk_valid_s7 && lk_move;
+      dc_move_ok_q      <= lk_has_victim;
+      dc_swap_wr_q      <= lk_valid_s7 && lk_commit && lk_swap_wr;
     end
   end
 
+  // S8 ACTIONS
+  wire dc_keep = !dc_replay_q;
+
+  assign sctl_act_s8 = dc_replay_q ? SCTL_ACT_RETRY : dc_act_q;
+  assign sctl_ev_hit_s8 = dc_keep && dc_ev_hit_q;
+  assign sctl_ev_miss_s8 = dc_keep && dc_ev_miss_q;
+  assign sctl_tag_we_s8 = dc_replay_q ? dc_err_q : (dc_op_we_q | dc_err_q);
+  assign sctl_mshr_alloc_s8 = dc_keep && dc_mshr_alloc_q;
+  assign sctl_pass_release_s8 = dc_keep && dc_pass_q;
+  assign sctl_pass_again_s8 = dc_replay_q && dc_pass_q;
+  assign sctl_q1_valid_s8 = dc_keep && dc_q1_use_q;
+  assign sctl_q2_valid_s8 = dc_keep && dc_q2_use_q;
+  assign sctl_retry_push_s8 = (dc_demand_q || dc_replay_src_q) && (dc_retry_q || dc_replay_q);
+  assign sctl_retry_new_s8 = dc_demand_q && (dc_retry_q || dc_replay_q);
+  assign sctl_hold_kind_s8 = dc_replay_q ? SCTL_HOLD_NONE : dc_hold_kind_q;
+  assign sctl_retry_leave_s8 = dc_keep && dc_replay_src_q && dc_commit_q;
+  assign sctl_poison_clear_s8 = dc_keep && dc_poison_clear_q;
+  assign sctl_mshr_ret_s8 = dc_held_mshr_q && !(dc_keep && dc_mshr_used_q);
+  assign sctl_wbt_ret_s8 = dc_held_data_q && !(dc_keep && dc_wbt_used_q);
+  assign sctl_dop_ret_s8 = !dc_held_data_q ? 2'd0 : dc_replay_q ? 2'd2 : (2'd2 - dc_dop_used_q);
+  assign sctl_retry_ret_s8 = dc_keep &&
+      ((dc_demand_q && !dc_retry_q) || (dc_replay_src_q && dc_commit_q));
+  assign sctl_cap_commit_s8 = dc_keep && dc_capture_q;
+  assign sctl_cap_retry_s8 = dc_replay_q && dc_capture_q;
+  assign sctl_move_commit_s8 = dc_keep && dc_move_q && dc_move_ok_q;
+  assign sctl_move_fail_s8 = dc_move_q && (dc_replay_q || !dc_move_ok_q);
+  assign sctl_swap_wr_s8 = dc_keep && dc_swap_wr_q;
+
+  // A bank with an error gets its corrected entry, or an invalid one when the
+  // error is uncorrectable. Other banks get the op's entry or keep theirs.
   always @(posedge clk) begin
     sctl_req_s8            <= lk_req;
     sctl_wslot_s8          <= lk_wslot;
@@ -580,7 +651,6 @@ module bslc_sctl_decide #(
     sctl_q1_s8             <= lk_q1 | lk_q_base;
     sctl_q2_s8             <= lk_q2 | lk_q_base;
     sctl_retry_slot_s8     <= (lk_src == SCTL_SRC_REPLAY) ? lk_ref[4:0] : retry_free_slot;
-    sctl_hold_kind_s8      <= lk_hold_kind;
     sctl_hold_idx_s8       <= lk_hold_idx;
     sctl_hold_gen_s8       <= lk_hold_gen;
     sctl_poison_vec_s8     <= poison_match_s7;
@@ -589,14 +659,16 @@ module bslc_sctl_decide #(
     sctl_ecc_row_s8        <= lk_rows_s7[ROW_W*lk_ecc_bank+:ROW_W];
     sctl_ecc_syndrome_s8   <= lk_syndrome[7*lk_ecc_bank+:7];
     sctl_ecc_line_valid_s8 <= !lk_ecc_any_double;
-    sctl_ecc_tag_s8        <= lk_ent[TE_W*lk_ecc_bank+BSLC_TE_TAG_LSB+:BSLC_TAG_W];
+    sctl_ecc_tag_s8        <= lk_corr[TE_W*lk_ecc_bank+BSLC_TE_TAG_LSB+:BSLC_TAG_W];
     sctl_cap_vec_s8        <= lk_cap_vec;
     sctl_swap_wr_trk_s8    <= lk_trk_line_holder;
     for (b = 0; b < 16; b = b + 1) begin
-      if (lk_op_we_final[b]) begin
-        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_op_entry[TE_W*b+:TE_W];
-      end else if (lk_ecc_double[b]) begin
+      if (lk_ecc_double[b]) begin
         sctl_tag_entry_s8[TE_W*b+:TE_W] <= {TE_W{1'b0}};
+      end else if (lk_ecc_single[b]) begin
+        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_corr[TE_W*b+:TE_W];
+      end else if (lk_op_we_final[b]) begin
+        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_op_entry[TE_W*b+:TE_W];
       end else begin
         sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_ent[TE_W*b+:TE_W];
       end

@@ -1,4 +1,4 @@
-// Tag check at S7: SECDED decode, tag compare, candidate pools and the random victim draw.
+// Tag check at S7: raw tag compare, candidate pools and the random victim draw, with SECDED beside them.
 module bslc_sctl_lookup #(
     parameter ROW_W = 10
 ) (
@@ -16,8 +16,9 @@ module bslc_sctl_lookup #(
     input        over_cap_s7,
     input [ 7:0] prng_bits,
 
-    // decoded entries
+    // stored and corrected entries
     output [16*39-1:0] lk_ent,
+    output [16*39-1:0] lk_corr,
     output [     15:0] lk_ent_valid,
     output [     15:0] lk_ecc_single,
     output [     15:0] lk_ecc_double,
@@ -59,6 +60,9 @@ module bslc_sctl_lookup #(
   wire lk_move = (lk_src == SCTL_SRC_RELOC) && !lk_op_s7[SCTL_OP_CAPTURE_BIT];
 
   // TAG ECC
+  // The decision uses the stored bits. The decoder runs beside it and only
+  // feeds the repair write and the replay of an op that saw an error, so no
+  // path runs from the tag register through the decoder into the decision.
   genvar g;
   generate
     for (g = 0; g < 16; g = g + 1) begin : g_dec
@@ -68,11 +72,12 @@ module bslc_sctl_lookup #(
       ) u_dec (
           .data      (lk_rdata_s7[ST_W*g+:TE_W]),
           .check     (lk_rdata_s7[ST_W*g+TE_W+:BSLC_TE_CHECK_W]),
-          .data_corr (lk_ent[TE_W*g+:TE_W]),
+          .data_corr (lk_corr[TE_W*g+:TE_W]),
           .err_single(lk_ecc_single[g]),
           .err_double(lk_ecc_double[g]),
           .syndrome  (lk_syndrome[7*g+:7])
       );
+      assign lk_ent[TE_W*g+:TE_W] = lk_rdata_s7[ST_W*g+:TE_W];
     end
   endgenerate
 
@@ -85,7 +90,7 @@ module bslc_sctl_lookup #(
   reg  [15:0] lk_own;
   always @* begin
     for (b = 0; b < 16; b = b + 1) begin
-      lk_valid_c[b] = lk_ent[TE_W*b+BSLC_TE_VALID_BIT] && !lk_ecc_double[b];
+      lk_valid_c[b] = lk_ent[TE_W*b+BSLC_TE_VALID_BIT];
       lk_hit_c[b] = lk_valid_c[b] && !lk_move_bank[b] &&
           (lk_ent[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W] == lk_tag) &&
           (lk_ent[TE_W*b+BSLC_TE_EPOCH_BIT] == lk_epoch_s7[b]);

@@ -15,6 +15,7 @@ module bslc_sctl_mshr #(
     input             mshr_alloc_install,
     input             mshr_pass_release,
     input [      5:0] mshr_pass_idx_s8,
+    input             mshr_pass_again,   // the pass saw a tag error and goes again
 
     // fill completion
     input       sdat_mshr_done,
@@ -90,6 +91,9 @@ module bslc_sctl_mshr #(
       end
       if (mshr_pass_take) begin
         mshr_pending_q[mshr_pass_idx] <= 1'b0;
+      end
+      if (mshr_pass_again) begin
+        mshr_pending_q[mshr_pass_idx_s8] <= 1'b1;
       end
       if (mshr_pass_release) begin
         mshr_valid_q[mshr_pass_idx_s8] <= 1'b0;

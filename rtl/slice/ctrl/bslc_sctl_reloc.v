@@ -26,6 +26,7 @@ module bslc_sctl_reloc #(
 
     // S8 commits
     input             cap_commit_s8,
+    input             cap_retry_s8,  // the capture saw a tag error and goes again
     input [     15:0] cap_vec_s8,
     input [16*39-1:0] cap_entry_s8,
     input             move_commit_s8,
@@ -120,7 +121,7 @@ module bslc_sctl_reloc #(
       reloc_stop_q <= reloc_owe_next;
       if (reloc_take && reloc_capture) begin
         reloc_capture_busy_q <= 1'b1;
-      end else if (cap_commit_s8) begin
+      end else if (cap_commit_s8 || cap_retry_s8) begin
         reloc_capture_busy_q <= 1'b0;
       end
     end
