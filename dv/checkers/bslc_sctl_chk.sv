@@ -82,11 +82,12 @@ module bslc_sctl_chk #(
     input logic [        15:0] fixed_s4,
     input logic [        15:0] ecc_err_s7,
     input logic                pass_again_s8,
-    input logic                cap_retry_s8
+    input logic                cap_retry_s8,
+    input logic [        15:0] op_we_s8
 );
 
   localparam logic [1:0] SRC_DEMAND = 2'd0;
-  localparam int S4_STAY_MAX = 1 + 4 * S4_DEPTH;
+  localparam int S4_STAY_MAX = 1 + 5 * S4_DEPTH;
   localparam logic [1:0] SRC_REPLAY = 2'd1;
   localparam logic [1:0] SRC_PASS = 2'd2;
   localparam logic [1:0] SRC_RELOC = 2'd3;
@@ -127,8 +128,15 @@ module bslc_sctl_chk #(
   else $error("%m: more ops between S0 and S4 than the S4 buffer holds");
 
   // RAW RULE
-  // Written apart from the design: an op leaves S4 only when no op at S5-S7
-  // shares a row with it in any bank, and it never waits more than three cycles.
+  // Written apart from the design: an op leaves S4 only when no op at S5-S7,
+  // and no row capture at S8, shares a row with it in any bank, and it never
+  // waits more than four cycles.
+  logic capture_s8;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) capture_s8 <= 1'b0;
+    else capture_s8 <= v_s7 && src_s7 == SRC_RELOC && op_s7_capture;
+  end
+
   logic raw_conflict;
   always_comb begin
     raw_conflict = 1'b0;
@@ -136,6 +144,7 @@ module bslc_sctl_chk #(
       if (v_s5 && rows_s5[ROW_W*b+:ROW_W] == rows_s4[ROW_W*b+:ROW_W]) raw_conflict = 1'b1;
       if (v_s6 && rows_s6[ROW_W*b+:ROW_W] == rows_s4[ROW_W*b+:ROW_W]) raw_conflict = 1'b1;
       if (v_s7 && rows_s7[ROW_W*b+:ROW_W] == rows_s4[ROW_W*b+:ROW_W]) raw_conflict = 1'b1;
+      if (capture_s8 && rows_s8[ROW_W*b+:ROW_W] == rows_s4[ROW_W*b+:ROW_W]) raw_conflict = 1'b1;
     end
   end
 
@@ -155,8 +164,8 @@ module bslc_sctl_chk #(
   end
 
   a_raw_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) s4_wait <= 3)
-  else $error("%m: op waited at S4 for more than three cycles");
+  assert property (@(posedge clk) disable iff (!rst_n) s4_wait <= 4)
+  else $error("%m: op waited at S4 for more than four cycles");
 
   // Time from the I3 pointer compare to the S4 pop, in FIFO order.
   longint cycle_count;
@@ -376,6 +385,21 @@ module bslc_sctl_chk #(
   else $error("%m: S4 row select disagrees with pointer %0d in banks %04x", $sampled(reloc_ptr),
               $sampled(row_select_bad));
 
+  // No op writes a line of the current key into a row the pointer has passed.
+  logic old_key_below_ptr;
+  always_comb begin
+    old_key_below_ptr = 1'b0;
+    for (int b = 0; b < 16; b++) begin
+      if (v_s8 && trans_active && op_we_s8[b] && tag_entry_s8[39*b+38] &&
+          tag_entry_s8[39*b+36] == kc_epoch && int'(rows_s8[ROW_W*b+:ROW_W]) < int'(reloc_ptr))
+        old_key_below_ptr = 1'b1;
+    end
+  end
+
+  a_no_old_key_below_ptr :
+  assert property (@(posedge clk) disable iff (!rst_n) !old_key_below_ptr)
+  else $error("%m: entry of the current key written below pointer %0d", $sampled(reloc_ptr));
+
   // STOPPED ROW
   // The decision at S7 used the stop of S6, two cycles before S8.
   // A fill writes its own line, a valid entry that an ECC repair never holds.
@@ -560,5 +584,6 @@ bind bslc_sctl bslc_sctl_chk #(
     .fixed_s4          (u_pipe.pipe_fixed_s4),
     .ecc_err_s7        (u_decide.lk_ecc_err),
     .pass_again_s8     (sctl_pass_again_s8),
-    .cap_retry_s8      (sctl_cap_retry_s8)
+    .cap_retry_s8      (sctl_cap_retry_s8),
+    .op_we_s8          (u_decide.dc_op_we_q & {16{!u_decide.dc_replay_q}})
 );

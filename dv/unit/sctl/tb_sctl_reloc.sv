@@ -207,11 +207,17 @@ module tb_sctl_reloc_harness #(
     @(posedge clk);
   endtask
 
+  // Every transition captures each row once.
+  int captures_at_start = 0;
+
   always @(posedge clk) begin
     if (rst_n && kc_trans_active && sl_reloc_done) begin
       kc_trans_active <= 1'b0;
       kc_epoch <= !kc_epoch;
       transitions++;
+      if (captures - captures_at_start != ROWS)
+        fail($sformatf("transition ended after %0d row captures", captures - captures_at_start));
+      captures_at_start = captures;
     end
   end
 
@@ -772,6 +778,30 @@ module tb_sctl_reloc_harness #(
     residency_walk("after the flip");
   endtask
 
+  // The next key is taken in the cycle after the flip, the earliest that key
+  // control allows, so the flag is low for one cycle only.
+  task automatic rekey_back_to_back(logic [127:0] first, logic [127:0] second, int period,
+                                    int chunk);
+    int start = transitions;
+    cfg_reloc_period = 16'(period);
+    start_transition(first);
+    traffic_on = 1'b1;
+    @(posedge clk iff (kc_trans_active && sl_reloc_done));
+    #1;
+    kc_key_valid <= 1'b1;
+    kc_key_slot <= !kc_epoch;
+    kc_key <= second;
+    slot_key[!kc_epoch] = second;
+    @(posedge clk);
+    #1;
+    kc_key_valid <= 1'b0;
+    kc_trans_active <= 1'b1;
+    run_for(chunk);
+    while (transitions == start + 1) run_for(200);
+    wait_quiet();
+    residency_walk("after two transitions back to back");
+  endtask
+
   initial begin
     int lines;
     int seed_lines;
@@ -797,6 +827,8 @@ module tb_sctl_reloc_harness #(
     rekey_under_traffic({$urandom, $urandom, $urandom, $urandom}, 8, 3 * ROWS);
     rekey_under_traffic({$urandom, $urandom, $urandom, $urandom}, 1, ROWS / 2);
     rekey_under_traffic({$urandom, $urandom, $urandom, $urandom}, 0, ROWS / 4);
+    rekey_back_to_back({$urandom, $urandom, $urandom, $urandom},
+                       {$urandom, $urandom, $urandom, $urandom}, 1, ROWS / 2);
 
     // A hot set keeps requests on lines while they move.
     pool = pool[0:31];
@@ -810,8 +842,8 @@ module tb_sctl_reloc_harness #(
              swap_writes, line_holds, loc_holds, row_holds);
     $display("requests %0d, victims %0d, tag ECC events %0d", completed, victims, ecc_events);
     if (flip_period > 0 && ecc_events == 0) fail("no injected tag error was found");
-    if (transitions != 5) fail($sformatf("%0d transitions ended, expected 5", transitions));
-    if (captures != 5 * ROWS) fail($sformatf("%0d rows captured, expected %0d", captures, 5 * ROWS));
+    if (transitions != 7) fail($sformatf("%0d transitions ended, expected 7", transitions));
+    if (captures != 7 * ROWS) fail($sformatf("%0d rows captured, expected %0d", captures, 7 * ROWS));
     if (swap_reads == 0) fail("no line was moved");
     if (swap_writes == 0) fail("no write met a line in motion");
     if (line_holds == 0) fail("no read waited for a line in motion");

@@ -614,6 +614,7 @@ module bslc_sctl #(
       .clk                (clk),
       .rst_n              (rst_n),
       .kc_trans_active    (sctl_trans_q),
+      .kc_trans_now       (kc_trans_active),
       .cfg_reloc_period   (cfg_reloc_period),
       .take_demand        (sctl_take_demand),
       .reloc_req          (reloc_req),

@@ -83,5 +83,5 @@ localparam SCTL_POISON_W = 3;
 localparam SCTL_TRACKERS   = 16;      // one per source bank
 localparam SCTL_PTR_W      = 11;      // relocation pointer, 0 to ROWS
 localparam SCTL_PTR_GROUPS = 4;       // pointer copies, one per four banks
-localparam SCTL_RELOC_WAIT = 16;      // cycles from a stop or a pointer step to a capture
+localparam SCTL_RELOC_WAIT = 20;      // cycles from a stop or a pointer step to a capture
 localparam SCTL_OWNER_W    = 5;       // owner record of a location, valid and partition

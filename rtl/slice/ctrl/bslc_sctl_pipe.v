@@ -233,6 +233,10 @@ module bslc_sctl_pipe #(
   // The tag read is issued from S5. An op at S7 writes at the end of its S8,
   // the edge on which an op leaving S4 now would read, so S5-S7 is the window.
   // A row capture holds its row in every bank, so it counts as a writer there.
+  // A capture also holds its row through S8, because the pointer steps at the
+  // end of that cycle. An op leaving S4 beside it would take the old-key row
+  // that the capture has just read and could fill it under the old key below
+  // the new pointer.
   reg                 pipe_v_s5_q;
   reg                 pipe_v_s6_q;
   reg                 pipe_v_s7_q;
@@ -246,6 +250,7 @@ module bslc_sctl_pipe #(
   reg [         15:0] pipe_epoch_s5_q;
   reg [         15:0] pipe_epoch_s6_q;
   reg [         15:0] pipe_epoch_s7_q;
+  reg                 pipe_capture_s8_q;
   reg                 pipe_raw_stall;
 
   always @* begin
@@ -253,7 +258,9 @@ module bslc_sctl_pipe #(
     for (b = 0; b < 16; b = b + 1) begin
       if ((pipe_v_s5_q && (pipe_rows_s5_q[ROW_W*b+:ROW_W] == pipe_rows_s4[ROW_W*b+:ROW_W])) ||
           (pipe_v_s6_q && (pipe_rows_s6_q[ROW_W*b+:ROW_W] == pipe_rows_s4[ROW_W*b+:ROW_W])) ||
-          (pipe_v_s7_q && (pipe_rows_s7_q[ROW_W*b+:ROW_W] == pipe_rows_s4[ROW_W*b+:ROW_W]))) begin
+          (pipe_v_s7_q && (pipe_rows_s7_q[ROW_W*b+:ROW_W] == pipe_rows_s4[ROW_W*b+:ROW_W])) ||
+          (pipe_capture_s8_q &&
+           (pipe_rows_s8_q[ROW_W*b+:ROW_W] == pipe_rows_s4[ROW_W*b+:ROW_W]))) begin
         pipe_raw_stall = 1'b1;
       end
     end
@@ -264,13 +271,16 @@ module bslc_sctl_pipe #(
   // S5-S8 STAGES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pipe_v_s5_q <= 1'b0;
-      pipe_v_s6_q <= 1'b0;
-      pipe_v_s7_q <= 1'b0;
+      pipe_v_s5_q       <= 1'b0;
+      pipe_v_s6_q       <= 1'b0;
+      pipe_v_s7_q       <= 1'b0;
+      pipe_capture_s8_q <= 1'b0;
     end else begin
-      pipe_v_s5_q <= s4_go;
-      pipe_v_s6_q <= pipe_v_s5_q;
-      pipe_v_s7_q <= pipe_v_s6_q;
+      pipe_v_s5_q       <= s4_go;
+      pipe_v_s6_q       <= pipe_v_s5_q;
+      pipe_v_s7_q       <= pipe_v_s6_q;
+      pipe_capture_s8_q <= pipe_v_s7_q && (pipe_op_s7_q[SCTL_OP_SRC_LSB+:2] == SCTL_SRC_RELOC) &&
+          pipe_op_s7_q[SCTL_OP_CAPTURE_BIT];
     end
   end
 

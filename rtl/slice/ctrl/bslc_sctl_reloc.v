@@ -6,7 +6,8 @@ module bslc_sctl_reloc #(
     input clk,
     input rst_n,
 
-    input        kc_trans_active,
+    input        kc_trans_active,  // the slice's view, one cycle late
+    input        kc_trans_now,     // the flag as key control drives it
     input [15:0] cfg_reloc_period,
     input        take_demand,
 
@@ -305,6 +306,9 @@ module bslc_sctl_reloc #(
   assign reloc_ptr         = reloc_ptr_q;
 
   // STATUS
+  // Done is also gated by the flag as key control drives it. The slice sees
+  // the end of a transition a cycle late, and without the gate a stale done
+  // could end a transition that starts right after the flip.
   reg reloc_done_q;
   reg reloc_busy_q;
 
@@ -313,8 +317,8 @@ module bslc_sctl_reloc #(
       reloc_done_q <= 1'b0;
       reloc_busy_q <= 1'b0;
     end else begin
-      reloc_done_q <= kc_trans_active && (reloc_ptr_q == LAST_PTR) && (trk_busy_q == 16'd0) &&
-          !reloc_capture_busy_q;
+      reloc_done_q <= kc_trans_now && kc_trans_active && (reloc_ptr_q == LAST_PTR) &&
+          (trk_busy_q == 16'd0) && !reloc_capture_busy_q;
       reloc_busy_q <= reloc_stop_q || reloc_capture_busy_q || (trk_busy_q != 16'd0);
     end
   end
