@@ -293,6 +293,7 @@ module bslc_sctl #(
   wire [   ROWS_W-1:0] sctl_rows_s7;
   wire [   ROWS_W-1:0] sctl_rows_s8;
   wire [         15:0] sctl_epoch_s7;
+  wire [         15:0] sctl_fixed_s7;
   wire [ SCTL_PTR_W-1:0] reloc_ptr;
   wire [ SCTL_PTR_W-1:0] reloc_ptr_next;
 
@@ -328,6 +329,7 @@ module bslc_sctl #(
       .rows_s7        (sctl_rows_s7),
       .rows_s8        (sctl_rows_s8),
       .epoch_s7       (sctl_epoch_s7),
+      .fixed_s7       (sctl_fixed_s7),
       .raw_stall      (sctl_raw_stall)
   );
 
@@ -672,6 +674,7 @@ module bslc_sctl #(
       .lk_op_s7               (sctl_op_s7),
       .lk_rows_s7             (sctl_rows_s7),
       .lk_epoch_s7            (sctl_epoch_s7),
+      .lk_fixed_s7            (sctl_fixed_s7),
       .lk_owner_s7            (sctl_owner_s7),
       .kc_epoch               (sctl_epoch_q),
       .loss                   (sctl_loss_q),

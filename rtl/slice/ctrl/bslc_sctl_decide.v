@@ -12,6 +12,7 @@ module bslc_sctl_decide #(
     input [        71:0] lk_op_s7,
     input [16*ROW_W-1:0] lk_rows_s7,
     input [        15:0] lk_epoch_s7,
+    input [        15:0] lk_fixed_s7,
     input [    16*5-1:0] lk_owner_s7,
     input                kc_epoch,
     input                loss,
@@ -143,6 +144,8 @@ module bslc_sctl_decide #(
   wire              lk_has_victim;
   wire              lk_any_unlocked;
   wire [       3:0] lk_vic_way;
+  wire [      15:0] lk_vic_vec;
+  wire [      15:0] lk_move_bank;
   // The victim's valid, dirty and epoch bits arrive apart.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [  TE_W-1:0] lk_vic_ent;
@@ -156,6 +159,7 @@ module bslc_sctl_decide #(
       .lk_op_s7        (lk_op_s7),
       .lk_rows_s7      (lk_rows_s7),
       .lk_epoch_s7     (lk_epoch_s7),
+      .lk_fixed_s7     (lk_fixed_s7),
       .lk_rdata_s7     (lk_rdata_s7),
       .kc_epoch        (kc_epoch),
       .mshr_loc_lock_s7(mshr_loc_lock_s7),
@@ -177,6 +181,8 @@ module bslc_sctl_decide #(
       .lk_has_victim   (lk_has_victim),
       .lk_any_unlocked (lk_any_unlocked),
       .lk_vic_way      (lk_vic_way),
+      .lk_vic_vec      (lk_vic_vec),
+      .lk_move_bank    (lk_move_bank),
       .lk_vic_ent      (lk_vic_ent),
       .lk_vic_row      (lk_vic_row),
       .lk_vic_dirty    (lk_vic_dirty)
@@ -314,7 +320,6 @@ module bslc_sctl_decide #(
   reg                        lk_ev_hit;
   reg                        lk_ev_miss;
   reg [                15:0] lk_op_we;
-  reg [       16*TE_W-1:0] lk_op_entry;
   reg                        lk_mshr_alloc;
   reg                        lk_mshr_install;
   reg                        lk_q1_valid;
@@ -333,7 +338,6 @@ module bslc_sctl_decide #(
     lk_ev_hit       = 1'b0;
     lk_ev_miss      = 1'b0;
     lk_op_we        = 16'd0;
-    lk_op_entry     = {(16 * TE_W) {1'b0}};
     lk_mshr_alloc   = 1'b0;
     lk_mshr_install = 1'b0;
     lk_q1_valid     = 1'b0;
@@ -346,8 +350,7 @@ module bslc_sctl_decide #(
     if (lk_pass) begin
       // FAILED-FILL INVALIDATE
       if (lk_hit) begin
-        lk_op_we[lk_hit_way]               = 1'b1;
-        lk_op_entry[TE_W*lk_hit_way+:TE_W] = {TE_W{1'b0}};
+        lk_op_we = lk_hit_vec;
       end
     end else if (lk_capture) begin
       // ROW CAPTURE
@@ -358,11 +361,7 @@ module bslc_sctl_decide #(
       // the data side is told to read the source into the swap entry. A
       // pass without a candidate is sent again later by its tracker.
       if (lk_has_victim) begin
-        lk_op_we[lk_vic_way] = 1'b1;
-        lk_op_entry[TE_W*lk_vic_way+:TE_W] =
-            make_entry(1'b1, trk_dirty[lk_trk], lk_epoch_s7[lk_vic_way], lk_part, lk_tag);
-        lk_op_we[lk_trk] = 1'b1;
-        lk_op_entry[TE_W*lk_trk+:TE_W] = {TE_W{1'b0}};
+        lk_op_we = lk_vic_vec | lk_move_bank;
         if (lk_vic_dirty) begin
           lk_q1_valid = 1'b1;
           lk_q1 = make_q(1'b1, SCTL_DOP_VICTIM_RD, lk_vic_loc, 6'd0,
@@ -437,8 +436,7 @@ module bslc_sctl_decide #(
       lk_q2_valid     = 1'b1;
       lk_poison_clear = lk_poisoned;
       if (lk_write) begin
-        lk_op_we[lk_hit_way] = 1'b1;
-        lk_op_entry[TE_W*lk_hit_way+:TE_W] = lk_hit_ent | lk_dirty_bit;
+        lk_op_we = lk_hit_vec;
         lk_q2 = make_q(1'b1, lk_wfull ? SCTL_DOP_WR_FULL : SCTL_DOP_WR_MERGE, lk_hit_loc, 6'd0,
                        lk_tag, lk_hit_ent[BSLC_TE_DIRTY_BIT], lk_part, Q_PLAIN);
       end else begin
@@ -449,9 +447,7 @@ module bslc_sctl_decide #(
       // ALLOCATING MISS
       lk_ev_miss = 1'b1;
       lk_poison_clear = lk_poisoned;
-      lk_op_we[lk_vic_way] = 1'b1;
-      lk_op_entry[TE_W*lk_vic_way+:TE_W] =
-          make_entry(1'b1, lk_write, lk_epoch_s7[lk_vic_way], lk_part, lk_tag);
+      lk_op_we = lk_vic_vec;
       if (lk_vic_dirty) begin
         lk_q1_valid = 1'b1;
         lk_q1 = make_q(1'b1, SCTL_DOP_VICTIM_RD, lk_vic_loc, 6'd0,
@@ -485,6 +481,28 @@ module bslc_sctl_decide #(
                        Q_READ_AROUND);
       end else begin
         lk_q2 = make_q(1'b1, SCTL_DOP_WR_AROUND, 14'd0, 6'd0, lk_tag, 1'b0, lk_part, Q_LOCK);
+      end
+    end
+  end
+
+  // BANK ENTRIES
+  // Each bank gets the entry the op would write there, worked out without
+  // the victim draw, so only the write enables wait for the draw. Banks that
+  // are not written keep the stored entry, which a row capture takes.
+  reg [16*TE_W-1:0] lk_bank_entry;
+  always @* begin
+    for (b = 0; b < 16; b = b + 1) begin
+      if (lk_pass || (lk_move && lk_move_bank[b])) begin
+        lk_bank_entry[TE_W*b+:TE_W] = {TE_W{1'b0}};
+      end else if (lk_move) begin
+        lk_bank_entry[TE_W*b+:TE_W] =
+            make_entry(1'b1, trk_dirty[lk_trk], lk_epoch_s7[b], lk_part, lk_tag);
+      end else if (lk_hit) begin
+        lk_bank_entry[TE_W*b+:TE_W] = lk_ent[TE_W*b+:TE_W] | lk_dirty_bit;
+      end else if (!lk_capture) begin
+        lk_bank_entry[TE_W*b+:TE_W] = make_entry(1'b1, lk_write, lk_epoch_s7[b], lk_part, lk_tag);
+      end else begin
+        lk_bank_entry[TE_W*b+:TE_W] = lk_ent[TE_W*b+:TE_W];
       end
     end
   end
@@ -637,7 +655,7 @@ module bslc_sctl_decide #(
   assign sctl_swap_wr_s8 = dc_keep && dc_swap_wr_q;
 
   // A bank with an error gets its corrected entry, or an invalid one when the
-  // error is uncorrectable. Other banks get the op's entry or keep theirs.
+  // error is uncorrectable.
   always @(posedge clk) begin
     sctl_req_s8            <= lk_req;
     sctl_wslot_s8          <= lk_wslot;
@@ -667,10 +685,8 @@ module bslc_sctl_decide #(
         sctl_tag_entry_s8[TE_W*b+:TE_W] <= {TE_W{1'b0}};
       end else if (lk_ecc_single[b]) begin
         sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_corr[TE_W*b+:TE_W];
-      end else if (lk_op_we_final[b]) begin
-        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_op_entry[TE_W*b+:TE_W];
       end else begin
-        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_ent[TE_W*b+:TE_W];
+        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_bank_entry[TE_W*b+:TE_W];
       end
     end
   end

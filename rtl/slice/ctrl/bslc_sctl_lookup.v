@@ -6,6 +6,7 @@ module bslc_sctl_lookup #(
     input [        71:0] lk_op_s7,
     input [16*ROW_W-1:0] lk_rows_s7,
     input [        15:0] lk_epoch_s7,
+    input [        15:0] lk_fixed_s7,  // banks whose row the op fixed at I3
     input [   16*46-1:0] lk_rdata_s7,
     input                kc_epoch,
 
@@ -35,6 +36,8 @@ module bslc_sctl_lookup #(
     output             lk_has_victim,
     output             lk_any_unlocked,
     output [      3:0] lk_vic_way,
+    output [     15:0] lk_vic_vec,
+    output [     15:0] lk_move_bank,
     output [     38:0] lk_vic_ent,
     output [ROW_W-1:0] lk_vic_row,
     output             lk_vic_dirty
@@ -56,7 +59,6 @@ module bslc_sctl_lookup #(
   wire [ 1:0] lk_src = lk_op_s7[SCTL_OP_SRC_LSB+:2];
   wire [ 3:0] lk_part = lk_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_PART_LSB+:BSLC_PART_W];
   wire [31:0] lk_tag = lk_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
-  wire [ 3:0] lk_trk = lk_op_s7[SCTL_OP_REF_LSB+:4];
   wire lk_move = (lk_src == SCTL_SRC_RELOC) && !lk_op_s7[SCTL_OP_CAPTURE_BIT];
 
   // TAG ECC
@@ -84,7 +86,8 @@ module bslc_sctl_lookup #(
   // COMPARE
   // A destination pass reads its own source entry in the source bank and
   // never counts it as a hit.
-  wire [15:0] lk_move_bank = lk_move ? (16'd1 << lk_trk) : 16'd0;
+  // The source bank of a move is the one bank whose row it fixed at I3.
+  assign lk_move_bank = lk_move ? lk_fixed_s7 : 16'd0;
   reg  [15:0] lk_valid_c;
   reg  [15:0] lk_hit_c;
   reg  [15:0] lk_own;
@@ -145,6 +148,7 @@ module bslc_sctl_lookup #(
   reg [4:0] lk_pool_count;
   reg [4:0] lk_rank;
   reg [3:0] lk_vic_way_c;
+  reg [15:0] lk_vic_vec_c;
   // The low byte of the product is the fraction that the draw drops.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [12:0] lk_scaled = prng_bits * lk_pool_count;
@@ -158,7 +162,8 @@ module bslc_sctl_lookup #(
     lk_rank      = 5'd0;
     lk_vic_way_c = 4'd0;
     for (b = 0; b < 16; b = b + 1) begin
-      if (lk_pool[b] && (lk_rank == lk_pick)) begin
+      lk_vic_vec_c[b] = lk_pool[b] && (lk_rank == lk_pick);
+      if (lk_vic_vec_c[b]) begin
         lk_vic_way_c = b[3:0];
       end
       lk_rank = lk_rank + {4'd0, lk_pool[b]};
@@ -168,6 +173,7 @@ module bslc_sctl_lookup #(
   assign lk_has_victim = |lk_pool;
   assign lk_any_unlocked = |lk_unlocked;
   assign lk_vic_way    = lk_vic_way_c;
+  assign lk_vic_vec    = lk_vic_vec_c;
   assign lk_vic_ent    = lk_ent[TE_W*lk_vic_way_c+:TE_W];
   assign lk_vic_row    = lk_rows_s7[ROW_W*lk_vic_way_c+:ROW_W];
   assign lk_vic_dirty  = lk_valid_c[lk_vic_way_c] && lk_vic_ent[BSLC_TE_DIRTY_BIT];

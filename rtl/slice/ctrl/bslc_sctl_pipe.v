@@ -37,6 +37,7 @@ module bslc_sctl_pipe #(
     output [16*ROW_W-1:0] rows_s7,
     output [16*ROW_W-1:0] rows_s8,
     output [        15:0] epoch_s7,
+    output [        15:0] fixed_s7,
     output                raw_stall
 );
 
@@ -250,6 +251,9 @@ module bslc_sctl_pipe #(
   reg [         15:0] pipe_epoch_s5_q;
   reg [         15:0] pipe_epoch_s6_q;
   reg [         15:0] pipe_epoch_s7_q;
+  reg [         15:0] pipe_fixed_s5_q;
+  reg [         15:0] pipe_fixed_s6_q;
+  reg [         15:0] pipe_fixed_s7_q;
   reg                 pipe_capture_s8_q;
   reg                 pipe_raw_stall;
 
@@ -295,6 +299,9 @@ module bslc_sctl_pipe #(
     pipe_epoch_s5_q <= pipe_slot_s4;
     pipe_epoch_s6_q <= pipe_epoch_s5_q;
     pipe_epoch_s7_q <= pipe_epoch_s6_q;
+    pipe_fixed_s5_q <= pipe_fixed_s4;
+    pipe_fixed_s6_q <= pipe_fixed_s5_q;
+    pipe_fixed_s7_q <= pipe_fixed_s6_q;
   end
 
   assign v_i1      = pipe_v_i1_q;
@@ -314,6 +321,7 @@ module bslc_sctl_pipe #(
   assign rows_s7   = pipe_rows_s7_q;
   assign rows_s8   = pipe_rows_s8_q;
   assign epoch_s7  = pipe_epoch_s7_q;
+  assign fixed_s7  = pipe_fixed_s7_q;
   assign raw_stall = pipe_raw_stall;
 
 endmodule
