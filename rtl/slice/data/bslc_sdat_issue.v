@@ -90,8 +90,7 @@ module bslc_sdat_issue #(
   wire [SWAP_W-1:0] s3_swap_idx = s3_op[BSLC_DQ_TRK_LSB+:SWAP_W];
   wire hd_ramrd;
   wire hd_dest_wait;
-  wire hd_to_swap = (dq_head[BSLC_DQ_KIND_LSB+:4] == BSLC_DOP_WR_FULL ||
-                     dq_head[BSLC_DQ_KIND_LSB+:4] == BSLC_DOP_WR_MERGE) && hd_dest_open;
+  wire hd_to_swap;
 
   assign hd_loc = dq_head[BSLC_DQ_LOC_LSB+:14];
 
@@ -133,7 +132,8 @@ module bslc_sdat_issue #(
   // entry until the line is taken for its destination write. Any other op on
   // the location waits until the destination write has landed. The
   // destination write lands at once, so a later write is ordered as usual.
-  assign hd_ramrd = (hd_rd || hd_merge || hd_victim || hd_swap_rd) && !hd_to_swap;
+  assign hd_to_swap = (hd_full || hd_merge) && hd_dest_open;
+  assign hd_ramrd   = (hd_rd || hd_merge || hd_victim || hd_swap_rd) && !hd_to_swap;
   wire hd_wloc = (hd_full || hd_merge) && !hd_to_swap;
   assign hd_dest_wait = hd_dest && !hd_to_swap && (hd_ramrd || hd_full);
 
@@ -147,15 +147,14 @@ module bslc_sdat_issue #(
   wire lock_any = lock_s1 || lock_s2 || lock_s3 || wq_head_match;
 
   // ARRAY AND WRITE-DATA READS
-  // The head reads the array and its write-data slot whenever its location is
-  // free, before the issue decision. The enables therefore come from flops and
-  // short compares, and a read whose op does not issue is simply dropped.
-  // A fill that is sure to issue keeps the head from reading, so that the
-  // cycles taken by fills stay free for queued writes. The response room for
-  // that test ignores this cycle's pop to stay on flops. After a dropped read the
-  // write queue gets the port, so a head that waits for a response slot cannot
-  // keep queued writes from landing. A destination write takes the port ahead
-  // of the head, because its swap entry is released only when it lands.
+  // The head reads the array and its write-data slot ahead of the issue
+  // decision, so the enables come from flops and short compares. A read whose
+  // op does not issue is dropped. Three rules keep the port fair. A fill that
+  // is sure to issue leaves its cycle to queued writes, and its response room
+  // is taken without this cycle's pop to stay on flops. After a dropped read
+  // the write queue gets the port, so a blocked head cannot hold queued writes
+  // back. A destination write goes ahead of the head, because its swap entry
+  // is released only when it lands.
   wire hold = s3_refetch || rf_busy;
   reg read_dropped_q;
   wire [2:0] rsp_held = {2'd0, s1_valid && s1_op[BSLC_PW_RSP]} +
@@ -262,9 +261,7 @@ module bslc_sdat_issue #(
   end
 
   assign s0_valid = refill_issue || fill_issue || dq_issue;
-
-
-  assign s0_op = op;
+  assign s0_op    = op;
 
   // SWAP ENTRY UPDATES
   // An entry with a merge or a source read between issue and stage 3 is not
@@ -294,6 +291,5 @@ module bslc_sdat_issue #(
   assign swap_arm    = dq_issue && hd_swap_rd;
   assign swap_arm_idx = dq_head[BSLC_DQ_TRK_LSB+:SWAP_W];
   assign head_merge  = dq_issue && hd_to_swap;
-
 
 endmodule
