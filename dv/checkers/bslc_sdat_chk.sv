@@ -401,7 +401,7 @@ bind bslc_sdat bslc_sdat_chk #(
     .rsp_pop(rsp_pop),
     .ram_en(ram_write || ram_read),
     .ram_we(ram_write),
-    .ram_rd_issue(ram_read && dq_issue),
+    .ram_rd_issue(ram_read && dq_issue && u_issue.hd_ramrd),
     .ram_addr(ram_addr),
     .ram_corr_next(we3 && (s3_rd || s3_victim)),
     .wq_push(u_wq.wq_push),

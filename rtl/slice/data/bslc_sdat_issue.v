@@ -154,7 +154,8 @@ module bslc_sdat_issue #(
   // is taken without this cycle's pop to stay on flops. After a dropped read
   // the write queue gets the port, so a blocked head cannot hold queued writes
   // back. A destination write goes ahead of the head, because its swap entry
-  // is released only when it lands.
+  // is released only when it lands. The read leaves out the compares against
+  // pending destinations, which only hold the issue.
   wire hold = s3_refetch || rf_busy;
   reg read_dropped_q;
   wire [2:0] rsp_held = {2'd0, s1_valid && s1_op[BSLC_PW_RSP]} +
@@ -162,8 +163,10 @@ module bslc_sdat_issue #(
                         {2'd0, s3_valid && s3_op[BSLC_PW_RSP]};
   wire rsp_room_early = ({1'b0, rsp_count} + {1'b0, rsp_held}) < BSLC_RSP_DEPTH[3:0];
   wire fill_sure = cand_valid && !(cand_resp[1] && cand_merge) && (!cand_fwd || rsp_room_early);
-  assign ram_read = dq_head_valid && hd_ramrd && !hold && !fill_sure && !port_full && !lock_any &&
-                    !hd_dest && !(read_dropped_q && wq_queued) && !dest_write;
+  wire hd_reads = hd_rd || hd_merge || hd_victim || hd_swap_rd;
+
+  assign ram_read = dq_head_valid && hd_reads && !hold && !fill_sure && !port_full && !lock_any &&
+                    !(read_dropped_q && wq_queued) && !dest_write;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) read_dropped_q <= 1'b0;
