@@ -120,6 +120,7 @@ module bslc_sdat_swap #(
   // write is merging from the head this cycle, is left out of the pick.
   reg              coded_valid_q;
   reg  [IDX_W-1:0] coded_idx_q;
+  reg  [LOC_W-1:0] coded_loc_q;
   reg  [    287:0] coded_col0_q;
   reg  [    287:0] coded_col1_q;
   wire             load = cand_valid_q && (!coded_valid_q || dest_write);
@@ -153,6 +154,7 @@ module bslc_sdat_swap #(
       cand_idx_q    <= {IDX_W{1'b0}};
       coded_valid_q <= 1'b0;
       coded_idx_q   <= {IDX_W{1'b0}};
+      coded_loc_q   <= {LOC_W{1'b0}};
     end else begin
       if (load || !cand_valid_q) begin
         cand_valid_q <= |ready;
@@ -161,6 +163,7 @@ module bslc_sdat_swap #(
       if (load) begin
         coded_valid_q <= 1'b1;
         coded_idx_q   <= cand_idx_q;
+        coded_loc_q   <= loc2_q[LOC_W*cand_idx_q+:LOC_W];
       end else if (dest_write) begin
         coded_valid_q <= 1'b0;
       end
@@ -175,7 +178,7 @@ module bslc_sdat_swap #(
   end
 
   assign dest_valid = coded_valid_q;
-  assign dest_loc   = loc2_q[LOC_W*coded_idx_q+:LOC_W];
+  assign dest_loc   = coded_loc_q;
   assign dest_col0  = coded_col0_q;
   assign dest_col1  = coded_col1_q;
 
