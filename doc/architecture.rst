@@ -60,10 +60,12 @@ Units
      - Yes.
    * - Key controller
      - ``bslc_keyctl``
-     - First key only. A second key is refused.
+     - Yes. A transition ends only when every slice reports its relocation
+       done.
    * - Registers and error log
-     - ``bslc_regs``
-     - Yes.
+     - ``bslc_regs``, ``bslc_regs_ecc``, ``bslc_regs_irq``,
+       ``bslc_regs_cnt``
+     - Yes. Maintenance starts are refused.
    * - Rekey and relocation engine
      - 
      - Not yet.
@@ -553,16 +555,66 @@ interrupt.
 Key controller and registers
 ----------------------------
 
-After reset the key controller holds ``key_ready`` high until the first key
-has been loaded into slot A of every slice. Initialization ends when that key
-is in and every slice has cleared its tags, and only then do the AXI ports
-open. Later keys go to the next-key slot of every slice at once and start a
-transition, which this build does not have.
+The key controller owns the epoch. After reset it holds ``key_ready`` high
+until the first key has been loaded into slot A of every slice.
+Initialization ends when that key is in and every slice has cleared its
+tags, and only then do the AXI ports open.
 
-The register block is an APB4 slave without wait states. It holds the
-configuration, sums the per-slice occupancy counts into per-partition
-totals, counts hits and misses from slice events, keeps the ECC log and
-drives the interrupt. Keys are never readable.
+A later key goes to the next-key slot of every slice at once, in the cycle
+after the handshake, and ``kc_trans_active`` rises in the cycle after that.
+Every slice then relocates on its own and reports ``sl_reloc_done`` from a
+flop once its pointer has reached ``ROWS`` and its trackers are free. The
+controller ends the transition in the first cycle in which all four report
+done. In the next cycle the epoch flag ``kc_epoch`` has flipped,
+``kc_trans_active`` has fallen, the epoch count has stepped and
+``EPOCH_DONE`` is set in the interrupt status. The end pulse goes to the
+interrupt block without a register, so all four happen in that one cycle.
+
+* ``key_ready`` is a flop. Its next value needs ``CTRL.REKEY_EN``, the end
+  of initialization, no transition and no key taken or being loaded, so at
+  most one key is ever pending and the next-key slot is never written
+  during a transition.
+* ``sl_reloc_done`` includes ``kc_trans_active`` in each slice, so the done
+  of the previous transition can never end the next one.
+* ``CTRL.REKEY_EN`` only gates the port. Clearing it during a transition
+  lets the transition finish.
+* The key register is loaded only at a handshake and has no reset, because
+  it is data. Every control flop is reset, so a reset during a transition
+  returns the block to initialization with slot A current.
+
+The register block is an APB4 slave without wait states, split into four
+modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``bslc_regs``
+     - Address decode, the APB phases, configuration, maintenance control
+       and status, ``LOSS`` and the lowest relocation pointer
+   * - ``bslc_regs_ecc``
+     - Event registers of the eight ECC channels, the saturating counts and
+       the first-error capture
+   * - ``bslc_regs_irq``
+     - ``IRQ_STATUS``, ``IRQ_ENABLE``, the source registers, the edge
+       detect of the ``LOSS`` flags and the ``irq`` flop
+   * - ``bslc_regs_cnt``
+     - Per-partition hit and miss counters and the occupancy sums
+
+Read data is captured in the setup phase, so no path runs from the APB
+inputs to its outputs. The ECC log registers all eight channels before it
+counts and captures. Each count takes a 4-bit increment that is computed
+ahead of that register, and the capture picks one channel with a priority
+encoder over the registered valid bits. The minimum of the four slice
+pointers is registered ahead of the read multiplexer, because the pointers
+come from the far ends of the block. Keys are never readable.
+
+The register offsets, fields and reset values live in one table, from which
+a script writes both the Verilog include of constants and the C header for
+software. The test target regenerates both and compares them with the
+committed files.
 
 Flow control and progress
 -------------------------

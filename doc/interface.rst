@@ -505,12 +505,48 @@ Key port
        ``key_ready`` both high.
 
 After reset ``key_ready`` is high until the first key is taken. That key
-indexes the cache from the start, and the cache is never indexed with any
-other value. Afterwards ``key_ready`` is high only while ``CTRL.REKEY_EN`` is
-set and no transition runs, so a key is refused until the previous epoch has
-finished. In this build the transition logic is not present, and
-``key_ready`` stays low once the first key is in. No register or port ever
-returns a key.
+goes into slot A of every slice and indexes the cache from the start, and the
+cache is never indexed with any other value. ``STATUS.EPOCH`` is 0 and
+``EPOCH_COUNT`` is 0, since taking the first key is not a transition.
+
+Once the first key has been taken, ``key_ready`` is driven from a flop. It is
+high in a cycle exactly when, in the cycle before, all of these held:
+
+* ``STATUS.INIT_DONE`` was set.
+* ``CTRL.REKEY_EN`` was set.
+* No transition ran (``STATUS.TRANSITION`` was 0).
+* No key was taken in that cycle or in the cycle before it.
+
+A key is therefore refused until the previous epoch has finished, and at
+most one key is pending at any time. No register or port ever returns a key.
+
+Transitions
+~~~~~~~~~~~
+
+A key taken after the first one starts a transition. With the handshake in
+cycle ``t``, the key is written in cycle ``t+1`` into the next slot of every
+slice, the slot that ``STATUS.EPOCH`` does not name. The transition runs from
+cycle ``t+2``, and ``STATUS.TRANSITION`` reads 1 while it runs. During a
+transition every slice relocates its rows as given in `Rows`_, one row per
+``RELOC_PERIOD`` demand accesses of that slice, so a transition advances
+only with demand traffic.
+
+The transition ends in the first cycle in which every slice has passed its
+last row (``P = ROWS``) and freed every relocation tracker. In the cycle
+after that, and in that one cycle together:
+
+* ``STATUS.EPOCH`` flips, so the next key becomes the current one.
+* ``STATUS.TRANSITION`` falls and ``RELOC_PTR`` reads 0.
+* ``EPOCH_COUNT`` increments, wrapping at 32 bits.
+* ``IRQ_STATUS.EPOCH_DONE`` is set.
+
+``key_ready`` can rise again one cycle later, by the rule above.
+
+Clearing ``CTRL.REKEY_EN`` during a transition does not stop it. The
+transition runs to its end, and only the next key is refused. A write to
+``RELOC_PERIOD`` applies from the next access that a slice counts. A reset
+during a transition ends it and loses both keys. The block then initializes
+as after any reset and takes its next key into slot A.
 
 Interrupt
 ~~~~~~~~~
@@ -529,6 +565,10 @@ Interrupt
      - Level interrupt, active high, driven from a flop. It is high in the
        cycle after any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set, and low
        in the cycle after none is.
+
+Each cause in ``IRQ_STATUS`` has its enable at the same bit of
+``IRQ_ENABLE``. A cause stays set until software writes 1 to it, so ``irq``
+stays high until every enabled cause has been cleared or disabled.
 
 Address mapping
 ---------------
@@ -1236,6 +1276,11 @@ clears the bit, a write of 0 has no effect) and WC (readable, any write
 clears). When a hardware event sets a W1C bit in the cycle that software
 clears it, the bit stays set.
 
+Software takes the offsets, fields, access types and reset values of this
+section from the C header ``sw/include/bslc_regs.h``. The header and the
+register include of the RTL are generated from one table by
+``make regmap``, and ``make test`` fails when either differs from it.
+
 Register map
 ~~~~~~~~~~~~
 
@@ -1283,6 +1328,11 @@ Register map
      - RO
      - 0
      - Finished transitions.
+   * - 0x01C
+     - ``LOSS``
+     - W1C
+     - 0
+     - Lost dirty data, one flag per slice.
    * - 0x020
      - ``IRQ_STATUS``
      - W1C
@@ -1445,13 +1495,34 @@ The full-size skewed build reads 0x204040A0.
      - The value of ``key_ready``.
 
 ``STATUS`` is 0 in reset. ``KEY_READY`` rises when reset is released, so
-the register reads 0x10 until the first key is taken.
+the register reads 0x10 until the first key is taken. ``EPOCH`` and
+``TRANSITION`` follow the rules of `Transitions`_.
 
 ``RELOC_PERIOD`` holds the period in bits [15:0]. A value of 0 acts as 1.
 ``RELOC_PTR`` holds in bits [10:0] the lowest pointer ``P`` over the four
-slices (0 to ``ROWS``), and reads 0 outside a transition. ``EPOCH_COUNT``
-counts finished transitions and wraps. Taking the first key is not a
-transition.
+slices (0 to ``ROWS``), and reads 0 outside a transition. The pointers are
+sampled one cycle before the read. ``EPOCH_COUNT`` counts finished
+transitions and wraps. Taking the first key is not a transition.
+
+.. list-table:: ``LOSS``
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``SLICE``
+     - Bit ``s`` is the lost-dirty-data flag of slice ``s``.
+
+A slice sets its flag when its poisoned-line table must take a line while
+full, and on every uncorrectable tag error, because the dirty bit of that
+entry cannot be trusted. While the flag is set, read misses and partial-write
+misses of the slice return SLVERR and are not installed. Full-line writes and
+hits are served as usual. The register reads the flags as they are. Writing
+1 to bit ``s`` clears the flag of slice ``s`` two cycles after the access
+phase, and a write of 0 has no effect. A loss found in the cycle of the
+clear keeps the flag set. A flag that rises sets ``IRQ_STATUS.ECC_UNCORR``.
 
 .. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE``
    :header-rows: 1
@@ -1463,7 +1534,7 @@ transition.
    * - 0
      - ``ECC_UNCORR``
      - An uncorrectable error lost data or returned SLVERR (see
-       `Errors`_).
+       `Errors`_), or a flag of ``LOSS`` rose.
    * - 1
      - ``WB_ERR``
      - A writeback without a waiting requester (victim, relocation
@@ -1573,18 +1644,25 @@ has finished and every writeback it caused has its B. Then ``BUSY`` falls,
      - The syndrome of the failing code word. Tag syndromes use bits
        [14:8], reverse-pointer syndromes bits [13:8].
 
-Each slice reports at most one error per cycle. An uncorrectable error is
-reported before a correctable one, and a data error before a tag error.
-``ECC_CORR`` and ``ECC_UNCORR`` step once per reported error, so up to four
-per cycle, and errors found together in one slice and cycle count once. When
-one line op finds several failing data words, the syndrome is that of the
-lowest-numbered word, beat 0 first.
+Each slice reports array errors on two channels, one for its tag side and
+one for its data side, and each channel reports at most one error per cycle.
+Up to eight errors can therefore arrive in one cycle. ``ECC_CORR`` and
+``ECC_UNCORR`` step by the number of correctable and uncorrectable errors
+reported in the cycle, and saturate. A clean line refetched after an
+uncorrectable data error counts as uncorrectable. When one line op finds
+several failing data words, the data channel reports one error with the
+syndrome of the lowest-numbered word, beat 0 first.
 
 The capture holds the first reported error after reset or after a clear.
 Every later error sets ``OVERFLOW`` and leaves the capture unchanged. When
-several slices report in one cycle, the lowest-numbered slice is captured
-and the others set ``OVERFLOW``. An error reported in the cycle of a clear
-is applied after the clear.
+several errors are reported in one cycle, one is captured by this priority
+and the others set ``OVERFLOW``:
+
+1. An uncorrectable error before a correctable one.
+2. Then the lower-numbered slice.
+3. Then the data side of a slice before its tag side.
+
+An error reported in the cycle of a clear is applied after the clear.
 
 .. list-table:: ``ECC_LOC``
    :header-rows: 1
@@ -1627,16 +1705,15 @@ cycles, and once the block is idle they equal the lines they count.
 Registers not acted on in this build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This build has no relocation, rekey transition or maintenance engine, and
-only the skewed build exists. The registers below can be read and written as
-listed, with these effects.
+This build has no maintenance engine, and only the skewed build exists. The
+registers below can be read and written as listed, with these effects.
 
-* ``CTRL.REKEY_EN`` is stored. A second key is refused whatever its value.
-* ``RELOC_PERIOD`` is stored and has no effect.
-* ``RELOC_PTR``, ``EPOCH_COUNT``, ``STATUS.TRANSITION`` and
-  ``STATUS.MNT_BUSY`` read 0.
-* ``IRQ_STATUS.MNT_DONE`` and ``IRQ_STATUS.EPOCH_DONE`` are never set.
 * Every maintenance start is refused and sets ``MNT_STATUS.REJECTED``.
+  ``MNT_CTRL`` keeps the fields of a write without ``START``, and
+  ``MNT_LO`` and ``MNT_HI`` are stored, but nothing acts on them.
+* ``STATUS.MNT_BUSY`` and ``MNT_STATUS.BUSY`` read 0, and
+  ``MNT_STATUS.DONE``, ``MNT_STATUS.WB_ERROR``, ``MNT_STATUS.SLICE_DONE``
+  and ``IRQ_STATUS.MNT_DONE`` are never set.
 * ``BUILD.DECOUPLED`` reads 0, and ``ECC_INFO.ARRAY`` never reads 2.
 
 Errors
