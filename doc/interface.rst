@@ -505,8 +505,8 @@ Key port
        ``key_ready`` both high.
 
 After reset ``key_ready`` is high until the first key is taken. That key
-goes into slot A of every slice and indexes the cache from the start, and the
-cache is never indexed with any other value. ``STATUS.EPOCH`` is 0 and
+goes into slot A of every slice and indexes the cache from the start, so
+the cache is never indexed with a key that did not come from the port. ``STATUS.EPOCH`` is 0 and
 ``EPOCH_COUNT`` is 0, since taking the first key is not a transition.
 
 Once the first key has been taken, ``key_ready`` is driven from a flop. It is
@@ -531,9 +531,9 @@ transition every slice relocates its rows as given in `Rows`_, one row per
 ``RELOC_PERIOD`` demand accesses of that slice, so a transition advances
 only with demand traffic.
 
-The transition ends in the first cycle in which every slice has passed its
-last row (``P = ROWS``) and freed every relocation tracker. In the cycle
-after that, and in that one cycle together:
+The transition ends once every slice has passed its last row
+(``P = ROWS``) and freed every relocation tracker. When it ends, these
+happen together in one cycle:
 
 * ``STATUS.EPOCH`` flips, so the next key becomes the current one.
 * ``STATUS.TRANSITION`` falls and ``RELOC_PTR`` reads 0.

@@ -343,13 +343,13 @@ module bslc_top (
   wire cfg_rekey_en;
   wire [PERIOD_W-1:0] cfg_reloc_period;
   wire [BSLC_NUM_SLICES-1:0] cfg_loss_clear;
+  wire [BSLC_PARTS*WEIGHT_W-1:0] cfg_part_weight;
+  wire [BSLC_PARTS*BSLC_OCC_W-1:0] cfg_part_cap_slice;
 
   // RELOCATION STATUS, SLICE s IN FIELD s
   wire [BSLC_NUM_SLICES-1:0] sl_reloc_done;
   wire [BSLC_NUM_SLICES*PTR_W-1:0] sl_reloc_ptr;
   wire [BSLC_NUM_SLICES-1:0] sl_loss;
-  wire [BSLC_PARTS*WEIGHT_W-1:0] cfg_part_weight;
-  wire [BSLC_PARTS*BSLC_OCC_W-1:0] cfg_part_cap_slice;
 
   // MAINTENANCE
   wire mnt_valid;
