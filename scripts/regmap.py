@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import csv
+import re
 import sys
 
 PREFIX = "BSLC"
@@ -161,6 +162,17 @@ def c_header(consts, registers, source):
     return "\n".join(lines) + "\n"
 
 
+NAME_PATTERN = re.compile(r"^(?:localparam(?: \[[^\]]*\])?|#define) (\w+)", re.MULTILINE)
+
+
+def check_unique(text):
+    seen = set()
+    for name in NAME_PATTERN.findall(text):
+        if name in seen:
+            sys.exit(f"name {name} is generated twice")
+        seen.add(name)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the register map include files.")
     parser.add_argument("--table", default="scripts/regmap.csv")
@@ -168,10 +180,14 @@ def main():
     parser.add_argument("--header", required=True, help="C header to write")
     args = parser.parse_args()
     consts, registers = read_table(args.table)
+    vh_text = verilog(consts, registers, args.table)
+    header_text = c_header(consts, registers, args.table)
+    check_unique(vh_text)
+    check_unique(header_text)
     with open(args.vh, "w") as handle:
-        handle.write(verilog(consts, registers, args.table))
+        handle.write(vh_text)
     with open(args.header, "w") as handle:
-        handle.write(c_header(consts, registers, args.table))
+        handle.write(header_text)
 
 
 if __name__ == "__main__":
