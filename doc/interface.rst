@@ -505,9 +505,10 @@ Key port
        ``key_ready`` both high.
 
 After reset ``key_ready`` is high until the first key is taken. That key
-goes into slot A of every slice and indexes the cache from the start, so
-the cache is never indexed with a key that did not come from the port. ``STATUS.EPOCH`` is 0 and
-``EPOCH_COUNT`` is 0, since taking the first key is not a transition.
+goes into slot A of every slice and indexes the cache from the start, so the
+cache is never indexed with a key that did not come from the port.
+``STATUS.EPOCH`` and ``EPOCH_COUNT`` are 0, since taking the first key is
+not a transition.
 
 Once the first key has been taken, ``key_ready`` is driven from a flop. It is
 high in a cycle exactly when, in the cycle before, all of these held:
@@ -1500,9 +1501,9 @@ the register reads 0x10 until the first key is taken. ``EPOCH`` and
 
 ``RELOC_PERIOD`` holds the period in bits [15:0]. A value of 0 acts as 1.
 ``RELOC_PTR`` holds in bits [10:0] the lowest pointer ``P`` over the four
-slices (0 to ``ROWS``), and reads 0 outside a transition. The pointers are
-sampled one cycle before the read. ``EPOCH_COUNT`` counts finished
-transitions and wraps. Taking the first key is not a transition.
+slices (0 to ``ROWS``), and reads 0 outside a transition. The value read
+can lag the slice pointers by two cycles. ``EPOCH_COUNT`` counts finished
+transitions and wraps.
 
 .. list-table:: ``LOSS``
    :header-rows: 1
