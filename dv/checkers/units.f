@@ -5,3 +5,4 @@ dv/checkers/bslc_sctl_chk.sv
 dv/checkers/bslc_sctl_mshr_chk.sv
 dv/checkers/bslc_sdat_chk.sv
 dv/checkers/bslc_keyctl_chk.sv
+dv/checkers/bslc_regs_chk.sv

@@ -1647,6 +1647,10 @@ module tb_regs;
     test_ecc_channels();
     test_build();
     $display("checked %0d registers", table_regs.size());
+    if (u_dut.u_regs_chk.fails != 0 || u_build.u_regs_chk.fails != 0) begin
+      $error("register checker failed");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED tb_regs");
     else $fatal(1, "TEST FAILED tb_regs with %0d errors", errors);
     $finish;
