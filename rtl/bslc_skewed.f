@@ -26,7 +26,11 @@ rtl/idf/bslc_idf.v
 rtl/slice/ctrl/bslc_sctl_dopq.v
 rtl/common/bslc_secded_enc.v
 rtl/common/bslc_secded_dec.v
+rtl/slice/ctrl/bslc_sctl_issue.v
+rtl/slice/ctrl/bslc_sctl_pipe.v
+rtl/slice/ctrl/bslc_sctl_reloc.v
 rtl/slice/ctrl/bslc_sctl_lookup.v
+rtl/slice/ctrl/bslc_sctl_decide.v
 rtl/slice/ctrl/bslc_sctl_mshr.v
 rtl/slice/ctrl/bslc_sctl_occ.v
 rtl/slice/ctrl/bslc_sctl_poison.v
@@ -42,6 +46,9 @@ rtl/slice/data/bslc_sdat_ldec.v
 rtl/slice/data/bslc_sdat_lenc.v
 rtl/slice/data/bslc_sdat_wbuf.v
 rtl/slice/data/bslc_sdat_wdb.v
+rtl/slice/data/bslc_sdat_rfetch.v
+rtl/slice/data/bslc_sdat_swap.v
+rtl/slice/data/bslc_sdat_wq.v
 rtl/slice/data/bslc_sdat.v
 rtl/slice/bslc_slice.v
 rtl/xbar/bslc_xbar_parb.v

@@ -15,6 +15,7 @@ module bslc_sctl_mshr #(
     input             mshr_alloc_install,
     input             mshr_pass_release,
     input [      5:0] mshr_pass_idx_s8,
+    input             mshr_pass_again,   // the pass saw a tag error and goes again
 
     // fill completion
     input       sdat_mshr_done,
@@ -39,6 +40,10 @@ module bslc_sctl_mshr #(
     input  [5:0] mshr_pick_excl_idx,
     output       mshr_free_any,
     output [5:0] mshr_free_idx,
+
+    // installing MSHRs in the row that relocation waits on, two cycles late
+    input  [ROW_W-1:0] mshr_probe_row,
+    output             mshr_row_busy,
 
     // holder state for retry readiness
     output [  MSHRS-1:0] mshr_valid,
@@ -86,6 +91,9 @@ module bslc_sctl_mshr #(
       end
       if (mshr_pass_take) begin
         mshr_pending_q[mshr_pass_idx] <= 1'b0;
+      end
+      if (mshr_pass_again) begin
+        mshr_pending_q[mshr_pass_idx_s8] <= 1'b1;
       end
       if (mshr_pass_release) begin
         mshr_valid_q[mshr_pass_idx_s8] <= 1'b0;
@@ -151,6 +159,24 @@ module bslc_sctl_mshr #(
   assign mshr_line_match_s7 = mshr_line_match_q;
   assign mshr_loc_match_s7  = mshr_loc_match_q;
   assign mshr_loc_lock_s7   = mshr_loc_lock_q;
+
+  // ROW PROBE
+  reg [MSHRS-1:0] mshr_in_row_q;
+  reg             mshr_row_busy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_in_row_q   <= {MSHRS{1'b0}};
+      mshr_row_busy_q <= 1'b0;
+    end else begin
+      for (m = 0; m < MSHRS; m = m + 1) begin
+        mshr_in_row_q[m] <= mshr_valid_q[m] && mshr_install_q[m] && (mshr_row_q[m] == mshr_probe_row);
+      end
+      mshr_row_busy_q <= |mshr_in_row_q;
+    end
+  end
+
+  assign mshr_row_busy = mshr_row_busy_q;
 
   // FREE PICK
   reg [MSHRS-1:0] mshr_free_vec;
