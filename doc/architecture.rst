@@ -575,7 +575,11 @@ interrupt block without a register, so all four happen in that one cycle.
   most one key is ever pending and the next-key slot is never written
   during a transition.
 * ``sl_reloc_done`` includes ``kc_trans_active`` in each slice, so the done
-  of the previous transition can never end the next one.
+  of the previous transition cannot end the next one. The next transition
+  starts three cycles after the end at the earliest, so a slice may take
+  ``kc_trans_active`` through up to two registers (slice control takes it
+  through one). The key controller checker asserts that every done is low
+  when a transition starts.
 * ``CTRL.REKEY_EN`` only gates the port. Clearing it during a transition
   lets the transition finish.
 * The key register is loaded only at a handshake and has no reset, because

@@ -98,6 +98,15 @@ module bslc_keyctl_chk (
     fails++;
     $error("a_epoch_only_at_end");
   end
+  // A slice must drop its done before the next transition starts, or the
+  // done of the last transition would end the new one at once.
+  a_no_stale_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $rose(kc_trans_active) |-> sl_reloc_done == '0)
+  else begin
+    fails++;
+    $error("a_no_stale_done");
+  end
   a_trans_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    kc_trans_active && !kc_epoch_done |=> kc_trans_active)

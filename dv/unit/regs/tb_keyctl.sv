@@ -49,7 +49,11 @@ module tb_keyctl;
   // SLICE MODELS
   // Each slice clears its tags for init_cycles[s] after reset, and reports
   // done from a flop reloc_cycles[s] cycles into a transition. A held slice
-  // never reports done until it is released.
+  // never reports done until it is released. With trans_late set the slices
+  // see the transition flag a cycle late, as the slice control does.
+  bit trans_late;
+  logic trans_late_q;
+  wire slice_trans = trans_late ? trans_late_q : kc_trans_active;
   int init_cycles[NS];
   int reloc_cycles[NS];
   bit reloc_hold[NS];
@@ -58,6 +62,7 @@ module tb_keyctl;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      trans_late_q  <= 1'b0;
       sl_init_done  <= '0;
       sl_reloc_done <= '0;
       for (int s = 0; s < NS; s++) begin
@@ -65,11 +70,12 @@ module tb_keyctl;
         reloc_count[s] <= 0;
       end
     end else begin
+      trans_late_q <= kc_trans_active;
       for (int s = 0; s < NS; s++) begin
         if (init_count[s] < init_cycles[s]) init_count[s] <= init_count[s] + 1;
         sl_init_done[s] <= init_count[s] >= init_cycles[s];
-        reloc_count[s] <= kc_trans_active ? reloc_count[s] + 1 : 0;
-        sl_reloc_done[s] <= kc_trans_active && !reloc_hold[s] && reloc_count[s] >= reloc_cycles[s];
+        reloc_count[s] <= slice_trans ? reloc_count[s] + 1 : 0;
+        sl_reloc_done[s] <= slice_trans && !reloc_hold[s] && reloc_count[s] >= reloc_cycles[s];
       end
     end
   end
@@ -90,6 +96,7 @@ module tb_keyctl;
   int loads;
   int ends;
   int end_cycle;
+  int ends_at_reset;
 
   function automatic void fail(string what);
     $error("cycle %0d: %s", cycle, what);
@@ -196,6 +203,7 @@ module tb_keyctl;
       reloc_hold[s] = 1'b0;
     end
     repeat (3) @(posedge clk);
+    ends_at_reset = ends;
     rst_n <= 1'b1;
     @(posedge clk);
   endtask
@@ -267,8 +275,8 @@ module tb_keyctl;
         end
       end
     join
-    if (kc_epoch_count !== 32'(ends))
-      fail($sformatf("EPOCH_COUNT %0d after %0d transitions", kc_epoch_count, ends));
+    if (kc_epoch_count !== 32'(ends - ends_at_reset))
+      fail($sformatf("EPOCH_COUNT %0d after %0d transitions", kc_epoch_count, ends - ends_at_reset));
   endtask
 
   // REKEY_EN cleared during a transition lets it finish and refuses the next key.
@@ -343,6 +351,8 @@ module tb_keyctl;
     cfg_rekey_en = 1'b0;
     loads = 0;
     ends = 0;
+    ends_at_reset = 0;
+    trans_late = 1'b0;
     end_cycle = 0;
     for (int s = 0; s < NS; s++) begin
       init_cycles[s]  = 10;
@@ -357,6 +367,9 @@ module tb_keyctl;
     test_transitions();
     test_rekey_off_mid();
     test_reset_mid();
+    test_random();
+    trans_late = 1'b1;
+    test_transitions();
     test_random();
     $display("%0d keys loaded, %0d transitions", loads, ends);
     if (ends < 30) fail("too few transitions ran");
