@@ -576,7 +576,8 @@ interrupt block without a register, so all four happen in that one cycle.
   during a transition.
 * ``sl_reloc_done`` includes ``kc_trans_active`` in each slice, so the done
   of the previous transition cannot end the next one. The next transition
-  starts three cycles after the end at the earliest, so a slice may take
+  starts three cycles after ``kc_trans_active`` falls at the earliest, so a
+  slice may take
   ``kc_trans_active`` through up to two registers (slice control takes it
   through one). The key controller checker asserts that every done is low
   when a transition starts.
