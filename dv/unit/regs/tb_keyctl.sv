@@ -279,6 +279,23 @@ module tb_keyctl;
       fail($sformatf("EPOCH_COUNT %0d after %0d transitions", kc_epoch_count, ends - ends_at_reset));
   endtask
 
+  // The count wraps at 32 bits, from a value placed near the top.
+  task automatic test_count_wrap();
+    cfg_rekey_en <= 1'b1;
+    // the backdoor write is not a transition end, so its check is off meanwhile
+    $assertoff(0, u_dut.u_keyctl_chk.a_epoch_only_at_end);
+    @(negedge clk);
+    u_dut.kc_epoch_count_q = 32'hFFFF_FFFF;
+    m_count = 32'hFFFF_FFFF;
+    repeat (2) @(posedge clk);
+    $asserton(0, u_dut.u_keyctl_chk.a_epoch_only_at_end);
+    for (int s = 0; s < NS; s++) reloc_cycles[s] = $urandom_range(10);
+    offer_key();
+    wait_trans_end();
+    if (kc_epoch_count !== 32'd0) fail($sformatf("EPOCH_COUNT %h after the wrap", kc_epoch_count));
+    ends_at_reset = ends;
+  endtask
+
   // REKEY_EN cleared during a transition lets it finish and refuses the next key.
   task automatic test_rekey_off_mid();
     int start;
@@ -366,6 +383,7 @@ module tb_keyctl;
     test_first_key();
     test_transitions();
     test_rekey_off_mid();
+    test_count_wrap();
     test_reset_mid();
     test_random();
     trans_late = 1'b1;
