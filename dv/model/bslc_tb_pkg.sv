@@ -431,6 +431,134 @@ package bslc_tb_pkg;
     endcase
   endfunction
 
+  // TRANSITION STATE
+  // The transition monitor of the testbench keeps these from the test-visible
+  // signals after checking them against the Key port and Rows rules.
+  bit cur_slot;                              // slot of the current key
+  bit in_transition;
+  int reloc_ptr [SLICES];                    // pointer P of each slice
+  bit [SLICES-1:0] reloc_busy;
+  int epochs_done;                           // transitions finished since reset
+  bit key_pending;                           // a new key is in and its transition has not begun
+  bit rekey_en;                              // CTRL.REKEY_EN as last written
+  int reloc_period = 64;                     // RELOC_PERIOD as last written
+
+  // Cacheable line requests accepted per slice. A transition owes one row per
+  // period of them, counted from its start. Requests still open at the start
+  // may reach the slice before or after it, so they widen the bound.
+  longint unsigned slice_access [SLICES];
+  longint unsigned access_base [SLICES];
+  longint unsigned open_at_start [SLICES];
+  int rows_base [SLICES];
+  int period_base [SLICES];
+  bit period_moved;                          // RELOC_PERIOD written during the transition
+
+  function automatic int line_count(int s, int slice);
+    la_t la;
+    la_t prev;
+    int n;
+    n = 0;
+    for (int k = 0; k <= int'(txn[s].len); k++) begin
+      la = beat_addr(txn[s].addr, txn[s].size, txn[s].len, txn[s].burst, k) >> 6;
+      if ((k == 0 || la != prev) && slice_of(la) == slice) n++;
+      prev = la;
+    end
+    return n;
+  endfunction
+
+  function automatic void count_access(int s);
+    if (!cacheable(txn[s].cache)) return;
+    for (int m = 0; m < SLICES; m++) slice_access[m] += longint'(line_count(s, m));
+  endfunction
+
+  function automatic int period_of(int value);
+    return value[15:0] == 0 ? 1 : int'(value[15:0]);
+  endfunction
+
+  // rows a slice owes since the transition began, at least (upper 0) or at most (upper 1)
+  function automatic int rows_owed(int slice, bit upper, int rows);
+    longint unsigned n;
+    longint unsigned owed;
+    n = slice_access[slice] - access_base[slice];
+    if (upper) n += open_at_start[slice];
+    owed = longint'(rows_base[slice]) + n / longint'(period_base[slice]);
+    // the design may keep the part of a period counted before a change
+    if (upper && period_moved) owed++;
+    if (owed > longint'(rows)) owed = rows;
+    return int'(owed);
+  endfunction
+
+  function automatic void transition_begins();
+    for (int m = 0; m < SLICES; m++) begin
+      access_base[m] = slice_access[m];
+      open_at_start[m] = 0;
+      rows_base[m] = 0;
+      period_base[m] = period_of(reloc_period);
+    end
+    foreach (live[s])
+      if (cacheable(txn[s].cache))
+        for (int m = 0; m < SLICES; m++) open_at_start[m] += longint'(line_count(s, m));
+    period_moved = 0;
+  endfunction
+
+  // a new period counts from the accesses after the write
+  function automatic void period_written(int value, int rows);
+    reloc_period = value;
+    if (!in_transition) return;
+    for (int m = 0; m < SLICES; m++) begin
+      rows_base[m] = rows_owed(m, 0, rows);
+      access_base[m] = slice_access[m];
+      period_base[m] = period_of(value);
+    end
+    period_moved = 1;
+  endfunction
+
+  function automatic void transition_reset();
+    cur_slot = 0;
+    in_transition = 0;
+    reloc_busy = 0;
+    epochs_done = 0;
+    key_pending = 0;
+    rekey_en = 0;
+    reloc_period = 64;
+    period_moved = 0;
+    for (int m = 0; m < SLICES; m++) begin
+      reloc_ptr[m] = 0;
+      period_base[m] = 1;
+    end
+  endfunction
+
+  // Rows section rule for a valid entry of tag t in bank b, row r, epoch e; empty when accepted
+  function automatic string row_rule(bit [31:0] tag, int bank, int row, bit epoch, int ptr,
+                                     int rows);
+    int own;
+    int old_row;
+    own = idf_row(slot_key[epoch], tag, bank, rows);
+    if (own != row) return $sformatf("its epoch %0d key gives row %0d", epoch, own);
+    if (!in_transition) begin
+      if (epoch != cur_slot)
+        return $sformatf("epoch %0d outside a transition, current slot %0d", epoch, cur_slot);
+      return "";
+    end
+    if (epoch == cur_slot) begin
+      if (row < ptr) return $sformatf("current-slot entry below the pointer %0d", ptr);
+      return "";
+    end
+    old_row = idf_row(slot_key[cur_slot], tag, bank, rows);
+    if (old_row >= ptr)
+      return $sformatf("next-slot entry whose current-key row %0d is not below the pointer %0d",
+                       old_row, ptr);
+    return "";
+  endfunction
+
+  // row that a lookup of the tag uses in a bank for pointer ptr
+  function automatic int lookup_row(bit [31:0] tag, int bank, int ptr, int rows);
+    int old_row;
+    old_row = idf_row(slot_key[cur_slot], tag, bank, rows);
+    if (!in_transition || old_row >= ptr) return old_row;
+    return idf_row(slot_key[!cur_slot], tag, bank, rows);
+  endfunction
+
   // MODEL HOOKS CALLED BY THE BFMS
 
   function automatic void on_ar(int s);
@@ -444,6 +572,7 @@ package bslc_tb_pkg;
     txn[s].accepted = 1;
     txn[s].t_addr = cycle;
     txn[s].t_first = cycle;
+    count_access(s);
     rd_out[txn[s].port][txn[s].id].push_back(s);
     live[s] = 1;
   endfunction
@@ -522,6 +651,7 @@ package bslc_tb_pkg;
     txn[s].accepted = 1;
     txn[s].t_addr = cycle;
     if (txn[s].beats == 0) txn[s].t_first = cycle;
+    count_access(s);
     wr_out[txn[s].port][txn[s].id].push_back(s);
     live[s] = 1;
   endfunction

@@ -346,6 +346,19 @@ module bslc_tb #(
 
   string test_name;
 
+  // TEST-VISIBLE TRANSITION STATE
+  logic tap_epoch;
+  logic tap_trans;
+  logic [10:0] tap_ptr [SLICES];
+  logic [SLICES-1:0] tap_busy;
+
+  assign tap_epoch = u_dut.kc_epoch;
+  assign tap_trans = u_dut.kc_trans_active;
+  for (gp = 0; gp < SLICES; gp = gp + 1) begin : g_tap
+    assign tap_ptr[gp]  = u_dut.g_slice[gp].u_slice.sl_reloc_ptr;
+    assign tap_busy[gp] = u_dut.g_slice[gp].u_slice.sl_reloc_busy;
+  end
+
   // ARRAY BACKDOOR
   // Every bank and column gets its own block because a hierarchical name
   // cannot take a variable generate index.
@@ -373,7 +386,21 @@ module bslc_tb #(
   int poke_index;
   bit [287:0] poke_mask;
   bit [287:0] poke_orig;
+  bit poke_set;               // write poke_value instead of flipping poke_mask
+  bit [287:0] poke_value;
   flip_t flips [$];
+
+  // Tag rows of one slice sampled every cycle, each change logged with its cycle.
+  typedef struct {
+    longint unsigned t;
+    int bank;
+    int row;
+    bit [45:0] word;
+  } tag_event_t;
+  int watch_slice = -1;
+  int watch_rows [2];
+  logic [45:0] watch_last [BANKS][2];
+  tag_event_t tag_events [$];
 
   genvar gs;
   genvar gb;
@@ -387,12 +414,29 @@ module bslc_tb #(
         if (poke_slice == gs && poke_array == 0 && poke_index / ROWS == gb) begin
           poke_orig = 288'(u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[poke_index%ROWS]);
           u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[poke_index%ROWS] =
-              poke_orig[45:0] ^ poke_mask[45:0];
+              poke_set ? poke_value[45:0] : poke_orig[45:0] ^ poke_mask[45:0];
         end
       end
       always @(scramble_ev) begin
         for (int r = 0; r < loop_rows; r++)
           u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[r] = {$urandom, $urandom};
+      end
+      always @(posedge clk) begin
+        if (watch_slice == gs) begin
+          foreach (watch_rows[i]) begin
+            bit [45:0] word;
+            tag_event_t e;
+            word = u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[watch_rows[i]];
+            if (watch_last[gb][i] !== word) begin
+              e.t = cycle;
+              e.bank = gb;
+              e.row = watch_rows[i];
+              e.word = word;
+              tag_events.push_back(e);
+              watch_last[gb][i] = word;
+            end
+          end
+        end
       end
     end
     always @(snap_ev) begin
@@ -443,6 +487,30 @@ module bslc_tb #(
     flips.push_back(f);
   endtask
 
+  // write a whole tag word, not recorded as a flip
+  task automatic write_tag(int slice, int bank, int row, bit [45:0] word);
+    @(negedge clk);
+    poke_slice = slice;
+    poke_array = 0;
+    poke_index = bank * ROWS + row;
+    poke_set = 1;
+    poke_value = 288'(word);
+    ->poke_ev;
+    #1;
+    poke_set = 0;
+  endtask
+
+  // start logging the tag words of two rows of one slice
+  task automatic watch_tags(int slice, int row_a, int row_b);
+    @(negedge clk);
+    watch_rows[0] = row_a;
+    watch_rows[1] = row_b;
+    for (int b = 0; b < BANKS; b++)
+      for (int i = 0; i < 2; i++) watch_last[b][i] = 'x;
+    tag_events.delete();
+    watch_slice = slice;
+  endtask
+
   // stored word with a recorded single flip undone, as the decoder would; 0 if a
   // recorded double flip is still in place
   function automatic bit undo_flips(int slice, int array, int index, inout bit [287:0] word);
@@ -491,6 +559,36 @@ module bslc_tb #(
     return w;
   endfunction
 
+  // QUIET POINT
+  // No request in flight, every sl_reloc_busy low and the transition state
+  // steady for a few cycles. Each pointer then equals the rows its slice owes.
+  int quiet_limit = 20000;
+
+  task automatic wait_reloc_quiet();
+    int start;
+    int steady;
+    bit trans_before;
+    start = int'(cycle);
+    steady = 0;
+    trans_before = in_transition;
+    while (steady < 16) begin
+      @(posedge clk);
+      if (reloc_busy == 0 && all_done() && !key_pending && in_transition == trans_before) steady++;
+      else steady = 0;
+      trans_before = in_transition;
+      if (int'(cycle) - start > quiet_limit) begin
+        fail($sformatf("relocation not quiet after %0d cycles: busy %b, %0d requests open",
+                       quiet_limit, reloc_busy, live.size()));
+        return;
+      end
+    end
+    if (!in_transition) return;
+    for (int m = 0; m < SLICES; m++)
+      if (reloc_ptr[m] < rows_owed(m, 0, ROWS) || reloc_ptr[m] > rows_owed(m, 1, ROWS))
+        fail($sformatf("slice %0d quiet at pointer %0d, it owes %0d to %0d rows", m,
+                       reloc_ptr[m], rows_owed(m, 0, ROWS), rows_owed(m, 1, ROWS)));
+  endtask
+
   // RESIDENCY WALK
   int walk_valid;
   int walk_dirty;
@@ -504,7 +602,9 @@ module bslc_tb #(
     bit [287:0] beat [2];
     bit data_ok;
     string seen;
+    string rule;
     addr_t a;
+    wait_reloc_quiet();
     snapshot();
     walk_valid = 0;
     walk_dirty = 0;
@@ -531,16 +631,14 @@ module bslc_tb #(
                            s, b, r, epoch));
             continue;
           end
-          if (int'(epoch) != (keys_taken.size() - 1) % 2)
-            fail($sformatf("walk: slice %0d bank %0d row %0d holds epoch %0d outside a transition",
-                           s, b, r, epoch));
           owned[word[35:32]]++;
-          if (idf_row(slot_key[epoch], tag, b, ROWS) != r)
-            fail($sformatf("walk: line %09x sits at slice %0d bank %0d row %0d, its key gives row %0d",
-                           la, s, b, r, idf_row(slot_key[epoch], tag, b, ROWS)));
+          rule = row_rule(tag, b, r, epoch, reloc_ptr[s], ROWS);
+          if (rule != "")
+            fail($sformatf("walk: line %09x at slice %0d bank %0d row %0d epoch %0d: %s", la, s, b,
+                           r, epoch, rule));
           if (owner.exists(la))
-            fail($sformatf("walk: line %09x resident twice (bank %0d row %0d and %0d)", la,
-                           owner[la] / ROWS, owner[la] % ROWS, b * ROWS + r));
+            fail($sformatf("walk: line %09x resident twice (bank %0d row %0d and bank %0d row %0d)",
+                           la, owner[la] / ROWS, owner[la] % ROWS, b, r));
           owner[la] = b * ROWS + r;
           if (no_alloc.exists(la))
             fail($sformatf("walk: line %09x resident after non-allocating accesses only", la));
@@ -582,7 +680,13 @@ module bslc_tb #(
         break;
       end
     end
-    $display("[%0d] walk: %0d valid lines, %0d dirty", cycle, walk_valid, walk_dirty);
+    if (in_transition)
+      $display("[%0d] walk: %0d valid lines, %0d dirty, epoch %0d, transition with pointers %0d %0d %0d %0d",
+               cycle, walk_valid, walk_dirty, cur_slot, reloc_ptr[0], reloc_ptr[1], reloc_ptr[2],
+               reloc_ptr[3]);
+    else
+      $display("[%0d] walk: %0d valid lines, %0d dirty, epoch %0d", cycle, walk_valid, walk_dirty,
+               cur_slot);
 
     // occupancy counters against the lines they count
     if (check_occupancy) begin
@@ -746,6 +850,125 @@ module bslc_tb #(
     if (errors == 0) $display("TEST PASSED %s", finish_name);
     else $display("TEST FAILED %s with %0d errors", finish_name, errors);
     $finish;
+  end
+
+  // TRANSITION MONITOR
+  // Checks the Key port and the transition control against the model's view of
+  // CTRL, RELOC_PERIOD and the accesses of each slice, and keeps that view.
+  int monitor_keys;             // keys taken since reset
+  longint unsigned rekey_key_cycle;
+  bit trans_seen;
+  bit epoch_barked;
+  int ptr_seen [SLICES];
+  bit [2:0] en_history;         // REKEY_EN over the last three cycles
+  bit [2:0] idle_history;       // no transition over the last three cycles
+  bit late_barked;
+  bit ready_barked;
+  int monitor_fails;
+
+  // the first few reports are printed, later ones only counted
+  function automatic void monitor_fail(string msg);
+    monitor_fails++;
+    if (monitor_fails <= 20) fail(msg);
+    else errors++;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transition_reset();
+      monitor_keys = 0;
+      trans_seen = 0;
+      epoch_barked = 0;
+      en_history = 0;
+      idle_history = 0;
+      late_barked = 0;
+      ready_barked = 0;
+      foreach (ptr_seen[m]) ptr_seen[m] = 0;
+    end else begin
+      // register writes that the transition depends on
+      if (apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr) begin
+        if (apb_paddr == 12'h008 && apb_pstrb[0]) rekey_en = apb_pwdata[0];
+        if (apb_paddr == 12'h010 && apb_pstrb[1:0] == 2'b11)
+          period_written(int'(apb_pwdata[15:0]), ROWS);
+      end
+
+      // key handshakes
+      if (key_valid && key_ready) begin
+        if (monitor_keys > 0) begin
+          if (tap_trans || trans_seen || key_pending)
+            monitor_fail("a key was taken while a transition runs");
+          else if (en_history[0] == 0)
+            monitor_fail("a key was taken with CTRL.REKEY_EN clear");
+          key_pending = 1;
+          late_barked = 0;
+          rekey_key_cycle = cycle;
+        end
+        monitor_keys++;
+      end
+      if (key_ready && monitor_keys > 0 && !(key_valid && key_ready) &&
+          (key_pending || tap_trans || trans_seen || en_history[1:0] == 2'b00)) begin
+        if (!ready_barked)
+          monitor_fail($sformatf("key_ready high with REKEY_EN %0d, transition %0d, key pending %0d",
+                         en_history[0], tap_trans, key_pending));
+        ready_barked = 1;
+      end else if (!key_ready && monitor_keys > 0 && first_ready != 0 && en_history == 3'b111 &&
+                   idle_history == 3'b111 && !key_pending && !tap_trans) begin
+        if (!ready_barked) monitor_fail("key_ready low with REKEY_EN set and no transition");
+        ready_barked = 1;
+      end else begin
+        ready_barked = 0;
+      end
+
+      // start and end
+      if (tap_trans && !trans_seen) begin
+        if (!key_pending) monitor_fail("a transition began without a new key");
+        key_pending = 0;
+        in_transition = 1;
+        transition_begins();
+      end
+      if (key_pending && !tap_trans && cycle > rekey_key_cycle + 4 && !late_barked) begin
+        late_barked = 1;
+        monitor_fail($sformatf("no transition 4 cycles after the key taken at cycle %0d", rekey_key_cycle));
+      end
+      if (!tap_trans && trans_seen) begin
+        foreach (ptr_seen[m])
+          if (ptr_seen[m] != ROWS)
+            monitor_fail($sformatf("a transition ended with slice %0d at pointer %0d", m, ptr_seen[m]));
+        in_transition = 0;
+        cur_slot = !cur_slot;
+        epochs_done++;
+      end
+      if (tap_epoch !== cur_slot) begin
+        if (!epoch_barked)
+          monitor_fail($sformatf("kc_epoch %0d, the model's current slot is %0d after %0d keys",
+                         tap_epoch, cur_slot, monitor_keys));
+        epoch_barked = 1;
+      end else begin
+        epoch_barked = 0;
+      end
+
+      // pointers
+      for (int m = 0; m < SLICES; m++) begin
+        int p;
+        p = int'(tap_ptr[m]);
+        if (tap_trans && trans_seen) begin
+          if (p < ptr_seen[m] || p > ptr_seen[m] + 1)
+            monitor_fail($sformatf("slice %0d pointer went from %0d to %0d", m, ptr_seen[m], p));
+          if (p > rows_owed(m, 1, ROWS))
+            monitor_fail($sformatf("slice %0d pointer %0d with at most %0d rows owed", m, p,
+                           rows_owed(m, 1, ROWS)));
+        end else if (!tap_trans && !trans_seen && p != 0) begin
+          monitor_fail($sformatf("slice %0d pointer %0d outside a transition", m, p));
+        end
+        if (p > ROWS) monitor_fail($sformatf("slice %0d pointer %0d above ROWS", m, p));
+        ptr_seen[m] = p;
+        reloc_ptr[m] = p;
+      end
+      reloc_busy = tap_busy;
+      trans_seen = tap_trans;
+      en_history = {en_history[1:0], rekey_en};
+      idle_history = {idle_history[1:0], !tap_trans && !key_pending};
+    end
   end
 
   // TESTS
