@@ -853,6 +853,8 @@ module bslc_tb #(
   end
 
   // TRANSITION MONITOR
+  event trans_end_ev;
+
   // Checks the Key port and the transition control against the model's view of
   // CTRL, RELOC_PERIOD and the accesses of each slice, and keeps that view.
   int monitor_keys;             // keys taken since reset
@@ -920,15 +922,21 @@ module bslc_tb #(
       end
 
       // start and end
+      if (verbose && tap_trans != trans_seen)
+        $display("[%0d] transition %s, epoch %0d", cycle, tap_trans ? "begins" : "ends", tap_epoch);
       if (tap_trans && !trans_seen) begin
         if (!key_pending) monitor_fail("a transition began without a new key");
+        else if (cycle != rekey_key_cycle + 2)
+          monitor_fail($sformatf("a transition began %0d cycles after its key, not 2",
+                                 cycle - rekey_key_cycle));
         key_pending = 0;
         in_transition = 1;
         transition_begins();
       end
-      if (key_pending && !tap_trans && cycle > rekey_key_cycle + 4 && !late_barked) begin
+      if (key_pending && !tap_trans && cycle > rekey_key_cycle + 2 && !late_barked) begin
         late_barked = 1;
-        monitor_fail($sformatf("no transition 4 cycles after the key taken at cycle %0d", rekey_key_cycle));
+        monitor_fail($sformatf("no transition 2 cycles after the key taken at cycle %0d",
+                               rekey_key_cycle));
       end
       if (!tap_trans && trans_seen) begin
         foreach (ptr_seen[m])
@@ -937,6 +945,7 @@ module bslc_tb #(
         in_transition = 0;
         cur_slot = !cur_slot;
         epochs_done++;
+        ->trans_end_ev;
       end
       if (tap_epoch !== cur_slot) begin
         if (!epoch_barked)
@@ -961,6 +970,7 @@ module bslc_tb #(
           monitor_fail($sformatf("slice %0d pointer %0d outside a transition", m, p));
         end
         if (p > ROWS) monitor_fail($sformatf("slice %0d pointer %0d above ROWS", m, p));
+        if (verbose && p != ptr_seen[m]) $display("[%0d] slice %0d pointer %0d", cycle, m, p);
         ptr_seen[m] = p;
         reloc_ptr[m] = p;
       end
@@ -969,6 +979,29 @@ module bslc_tb #(
       en_history = {en_history[1:0], rekey_en};
       idle_history = {idle_history[1:0], !tap_trans && !key_pending};
     end
+  end
+
+  // LINES LEFT BEHIND
+  // When a transition ends every row has been relocated, so no valid entry of
+  // the old slot may remain, even with traffic in flight.
+  always @(trans_end_ev) begin
+    int left;
+    bit old_slot;
+    old_slot = !cur_slot;
+    snapshot();
+    left = 0;
+    for (int s = 0; s < SLICES; s++)
+      for (int b = 0; b < BANKS; b++)
+        for (int r = 0; r < loop_rows; r++) begin
+          bit [287:0] word;
+          word = 288'(tag_img[s][b][r]);
+          if (!undo_flips(s, 0, b * ROWS + r, word) || !word[38] || word[36] != old_slot) continue;
+          if (left < 4)
+            fail($sformatf("transition %0d ended with line %09x of the old slot at slice %0d bank %0d row %0d",
+                           epochs_done, la_of(s, word[31:0]), s, b, r));
+          left++;
+        end
+    if (left > 4) fail($sformatf("transition %0d ended with %0d lines of the old slot", epochs_done, left));
   end
 
   // TESTS

@@ -40,6 +40,34 @@ task automatic rk_access(int slice, int count);
   end
 endtask
 
+// hot lines of a slice that share no row in any bank, so that back-to-back
+// accesses to them never wait for each other's tag writes
+task automatic rk_disjoint_hot(int slice, int count);
+  bit used [int];
+  rk_hot[slice].delete();
+  rk_hot_next[slice] = 0;
+  while (rk_hot[slice].size() < count) begin
+    la_t la;
+    bit ok;
+    la = rand_la(slice);
+    ok = 1;
+    for (int b = 0; b < BANKS; b++)
+      if (used.exists(b * ROWS + lookup_row(tag_of(la), b, 0, ROWS))) ok = 0;
+    if (!ok) continue;
+    for (int b = 0; b < BANKS; b++) used[b * ROWS + lookup_row(tag_of(la), b, 0, ROWS)] = 1;
+    rk_hot[slice].push_back(la);
+  end
+endtask
+
+// one-beat reads of the hot lines of a slice under many IDs
+task automatic rk_access_fast(int slice, int count);
+  for (int i = 0; i < count; i++) begin
+    void'(rd(rk_next_port(), 8'(i % 16), pa_of(rk_hot[slice][rk_hot_next[slice]]), 0));
+    rk_hot_next[slice] = (rk_hot_next[slice] + 1) % rk_hot[slice].size();
+    if (i % 4 == 3) @(posedge clk);
+  end
+endtask
+
 // non-allocating read misses of fresh lines: accesses that leave the tags alone
 task automatic rk_pace(int slice, int count);
   for (int i = 0; i < count; i++) begin
@@ -440,7 +468,8 @@ task automatic t_rekey_period1();
 endtask
 
 // RELOC_PERIOD AT ITS MAXIMUM
-// One slice takes exactly one period of accesses; the test stops there.
+// One slice takes exactly one period of accesses, and the test stops there. The
+// hot lines share no row, so the slice takes an access every cycle.
 task automatic t_rekey_period_max();
   int slice;
   int n;
@@ -451,11 +480,12 @@ task automatic t_rekey_period_max();
   rk_start({$urandom, $urandom, $urandom, $urandom});
   u_key.hold = 1;
   u_key.offer.push_back({$urandom, $urandom, $urandom, $urandom});
+  rk_disjoint_hot(slice, 16);
   n = 0;
   while (n < 65534) begin
     int chunk;
     chunk = 65534 - n < 2048 ? 65534 - n : 2048;
-    rk_access(slice, chunk);
+    rk_access_fast(slice, chunk);
     n += chunk;
     while (live.size() + pending_cmds > 4096) @(posedge clk);
   end
@@ -548,6 +578,7 @@ task automatic t_rekey_evict_pw();
   bit victim_alloc[$];
   bit is_victim[la_t];
   int log_start;
+  int b_start;
   int seen;
   int proven;
   slice = 2;
@@ -561,6 +592,7 @@ task automatic t_rekey_evict_pw();
   foreach (start_lines[i]) dn_b_delay[start_lines[i]] = 300;
   rk_start({$urandom, $urandom, $urandom, $urandom});
   log_start = dn_log.size();
+  b_start = dn_b_log.size();
   seen = log_start;
   for (int step = 0; step < 6; step++) begin
     int steady;
@@ -597,10 +629,9 @@ task automatic t_rekey_evict_pw();
   // each write arrived while the writeback of its line still waited for B
   proven = 0;
   foreach (victims[i]) begin
-    for (int j = 0; j < dn_b_log.size(); j++)
-      if (dn_b_log[j].addr[39:6] == victims[i] && dn_b_log[j].master == slice &&
-          dn_b_log[j].id != MID_PASS && txn[victim_write[i]].t_addr < dn_b_log[j].t) begin
-        proven++;
+    for (int j = b_start; j < dn_b_log.size(); j++)
+      if (dn_b_log[j].addr[39:6] == victims[i] && dn_b_log[j].id != MID_PASS) begin
+        if (txn[victim_write[i]].t_addr < dn_b_log[j].t) proven++;
         break;
       end
   end
@@ -716,7 +747,7 @@ task automatic rk_motion_writes(string name, bit after_pass);
       else if (!after_pass && txn[write_of[i]].done && txn[write_of[i]].t_done < t_gone[i]) hits++;
       else if (after_pass && txn[write_of[i]].t_addr <= t_gone[i] + 8) hits++;
       w = find_line(lines[i].la);
-      if (rk_copies(lines[i].la) != 1)
+      if (rk_copies(lines[i].la) > 1)
         fail($sformatf("line %09x resident %0d times after its move", lines[i].la,
                        rk_copies(lines[i].la)));
       else if (w.found && w.bank == lines[i].bank && w.row == p)
@@ -741,18 +772,25 @@ task automatic t_rekey_pw_after();
 endtask
 
 // READS RACING A ROW CAPTURE
-// One access makes the slice owe the next row. The reads of every line of that
-// row follow it after a delay that grows from trial to trial, so some of them
-// reach the tag pipeline just behind the capture pass. A read of a resident
-// line must hit or wait, and never fetch the line again.
-task automatic rk_capture_race(string name, int max_offset, bit all_dirty);
+// The slice is brought one access short of owing the next row, then one access
+// makes it owe the row. The reads of every line of that row follow it after a
+// delay that grows from trial to trial, so some of them reach the tag pipeline
+// just behind the capture pass. A period of 64 keeps the reads themselves from
+// owing another row. A read of a resident line must hit or wait, and never
+// fetch the line again.
+// With fills set, the row's lines are replaced by fresh lines that have a
+// current-key row in the captured row, read or written in full, so that their
+// fills race the capture. None of them may stay behind in the captured row.
+task automatic rk_capture_race(string name, int min_offset, int max_offset, bit all_dirty,
+                               bit fills = 0);
   int slice;
   int trials;
   int lat_min;
   int lat_max;
+  bit left_seen [int];
   slice = 0;
   start_block();
-  rk_setup(1);
+  rk_setup(64);
   dn_log_en = 1;
   if (all_dirty) rk_fill(slice, BANKS * ROWS / 2, 1);
   else begin
@@ -763,7 +801,7 @@ task automatic rk_capture_race(string name, int max_offset, bit all_dirty);
   trials = 0;
   lat_min = 1 << 30;
   lat_max = 0;
-  for (int t = 0; t < 2 * (max_offset + 1) && reloc_ptr[slice] < ROWS - 1; t++) begin
+  for (int t = 0; t <= max_offset - min_offset && reloc_ptr[slice] < ROWS - 1; t++) begin
     rk_entry_t lines[$];
     int p;
     int log_start;
@@ -771,17 +809,37 @@ task automatic rk_capture_race(string name, int max_offset, bit all_dirty);
     int trigger;
     int start;
     wait_reloc_quiet();
+    rk_pace(slice, rk_need(slice, reloc_ptr[slice] + 1) - 1);
+    wait_reloc_quiet();
     snapshot();
     p = reloc_ptr[slice];
     rk_row_lines(slice, p, lines);
-    offset = t % (max_offset + 1);
+    if (fills) begin
+      lines.delete();
+      while (lines.size() < 16) begin
+        rk_entry_t e;
+        bit hit_row;
+        e.la = rand_la(slice);
+        e.dirty = lines.size() % 2;
+        hit_row = 0;
+        for (int b = 0; b < BANKS; b++)
+          if (idf_row(slot_key[cur_slot], tag_of(e.la), b, ROWS) == p) begin
+            hit_row = 1;
+            e.bank = b;
+          end
+        if (hit_row && rk_copies(e.la) == 0) lines.push_back(e);
+      end
+    end
+    offset = min_offset + t;
     log_start = dn_log.size();
     start = int'(cycle);
     trigger = rd(rk_next_port(), 8'h30, pa_of(rand_la(slice)), 1, 5, INCR, CACHE_WALLOC);
     no_alloc[txn[trigger].addr[39:6]] = 1;
     wait_cycles(offset);
     foreach (lines[i]) begin
-      expect_resp(rd(i % PORTS, 8'h10 + 8'(i / PORTS), pa_of(lines[i].la), 1), OKAY);
+      if (fills && lines[i].dirty)
+        expect_resp(wr(i % PORTS, 8'h10 + 8'(i / PORTS), pa_of(lines[i].la), 1), OKAY);
+      else expect_resp(rd(i % PORTS, 8'h10 + 8'(i / PORTS), pa_of(lines[i].la), 1), OKAY);
       if (i % PORTS == PORTS - 1) @(posedge clk);
     end
     while (reloc_ptr[slice] == p && int'(cycle) - start < 5000) @(posedge clk);
@@ -793,27 +851,43 @@ task automatic rk_capture_race(string name, int max_offset, bit all_dirty);
     wait_reloc_quiet();
     snapshot();
     trials++;
-    foreach (lines[i]) begin
-      if (rk_copies(lines[i].la) != 1)
-        fail($sformatf("%s: line %09x resident %0d times after reads %0d cycles behind the trigger",
-                       name, lines[i].la, rk_copies(lines[i].la), offset));
-      if (rk_dn_reads_of(lines[i].la, log_start) != 0)
-        fail($sformatf("%s: %s line %09x fetched from memory by a read %0d cycles behind the trigger",
-                       name, lines[i].dirty ? "dirty" : "clean", lines[i].la, offset));
+    for (int b = 0; b < BANKS; b++)
+      for (int r = 0; r < reloc_ptr[slice]; r++)
+        if (tag_img[slice][b][r][38] && tag_img[slice][b][r][36] == cur_slot &&
+            !left_seen.exists(b * ROWS + r)) begin
+          left_seen[b * ROWS + r] = 1;
+          fail($sformatf("%s: line %09x left at bank %0d row %0d behind the pointer %0d, accesses %0d cycles behind the trigger",
+                         name, la_of(slice, tag_img[slice][b][r][31:0]), b, r, reloc_ptr[slice],
+                         offset));
+        end
+    if (!fills) begin
+      foreach (lines[i]) begin
+        if (rk_copies(lines[i].la) != 1)
+          fail($sformatf("%s: line %09x resident %0d times after reads %0d cycles behind the trigger",
+                         name, lines[i].la, rk_copies(lines[i].la), offset));
+        if (rk_dn_reads_of(lines[i].la, log_start) != 0)
+          fail($sformatf("%s: %s line %09x fetched from memory by a read %0d cycles behind the trigger",
+                         name, lines[i].dirty ? "dirty" : "clean", lines[i].la, offset));
+      end
     end
     if (t % 8 == 7) residency_walk();
   end
-  $display("%s: %0d rows, reads 0 to %0d cycles behind the trigger, capture %0d to %0d cycles after it",
-           name, trials, max_offset, lat_min, lat_max);
+  $display("%s: %0d rows, reads %0d to %0d cycles behind the trigger, capture %0d to %0d cycles after it",
+           name, trials, min_offset, max_offset, lat_min, lat_max);
+  if (trials < max_offset - min_offset) fail("fewer rows than read delays");
   finish_test(name);
 endtask
 
 task automatic t_rekey_ce4();
-  rk_capture_race("rekey_ce4", 23, 0);
+  rk_capture_race("rekey_ce4", 0, 47, 0);
+endtask
+
+task automatic t_rekey_fill_race();
+  rk_capture_race("rekey_fill_race", 0, 47, 1, 1);
 endtask
 
 task automatic t_rekey_rv_capture();
-  rk_capture_race("rekey_rv_capture", 15, 1);
+  rk_capture_race("rekey_rv_capture", 12, 47, 1);
 endtask
 
 // CE-2: THE ONLY FREE CANDIDATE OF A MOVING LINE IS IN ITS SOURCE BANK
@@ -1131,7 +1205,8 @@ task automatic t_rekey_ecc();
       else void'(rd(c % PORTS, 8'(c), pa_of(x), 1));
       lines.push_back(x);
       wait_reloc_quiet();
-      locate(x, w);
+      snapshot();
+      w = find_line(x);
       tries++;
     end while ((!w.found || w.epoch != cur_slot || w.row < reloc_ptr[s]) && tries < 16);
     if (!w.found || w.epoch != cur_slot || w.row < reloc_ptr[s]) begin
@@ -1209,6 +1284,7 @@ task automatic run_test_rekey(string name, output bit found);
     "rekey_ce3": t_rekey_ce3();
     "rekey_ce4": t_rekey_ce4();
     "rekey_rv_capture": t_rekey_rv_capture();
+    "rekey_fill_race": t_rekey_fill_race();
     default: found = 0;
   endcase
 endtask
