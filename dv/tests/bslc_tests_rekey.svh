@@ -1046,6 +1046,30 @@ task automatic t_rekey_ce3();
   finish_test("rekey_ce3");
 endtask
 
+// TRANSITIONS THAT BEGIN UNDER MISSES
+// Allocating misses go to every slice, and a key follows them a few cycles
+// later, so their fills meet the first row captures. Each transition is then
+// driven to its end, where the monitor looks for lines left behind.
+task automatic t_rekey_start_race();
+  start_block();
+  rk_setup(1);
+  for (int k = 0; k < 12; k++) begin
+    wait_reloc_quiet();
+    for (int i = 0; i < 32; i++) begin
+      la_t la;
+      la = rand_la(i % SLICES);
+      if (i % 2) void'(wr(i % PORTS, 8'(i % 8), pa_of(la), 1));
+      else void'(rd(i % PORTS, 8'(i % 8), pa_of(la), 1));
+      if (i % 8 == 7) @(posedge clk);
+    end
+    wait_cycles(2 * k);
+    rk_start({$urandom, $urandom, $urandom, $urandom});
+    rk_finish(1);
+  end
+  if (epochs_done != 12) fail($sformatf("%0d transitions finished, expected 12", epochs_done));
+  finish_test("rekey_start_race");
+endtask
+
 // TWO LINES ON ONE ROW OF ONE BANK, ONE ON EACH SIDE OF THE POINTER
 // The first line of a pair still uses its current-key row there and the second
 // its next-key row, found with the model's IDF for pointers p and p + 1.
@@ -1285,6 +1309,7 @@ task automatic run_test_rekey(string name, output bit found);
     "rekey_ce4": t_rekey_ce4();
     "rekey_rv_capture": t_rekey_rv_capture();
     "rekey_fill_race": t_rekey_fill_race();
+    "rekey_start_race": t_rekey_start_race();
     default: found = 0;
   endcase
 endtask
