@@ -533,13 +533,11 @@ package bslc_tb_pkg;
                                      int rows);
     int own;
     int old_row;
+    if (!in_transition && epoch != cur_slot)
+      return $sformatf("epoch %0d outside a transition, current slot %0d", epoch, cur_slot);
     own = idf_row(slot_key[epoch], tag, bank, rows);
     if (own != row) return $sformatf("its epoch %0d key gives row %0d", epoch, own);
-    if (!in_transition) begin
-      if (epoch != cur_slot)
-        return $sformatf("epoch %0d outside a transition, current slot %0d", epoch, cur_slot);
-      return "";
-    end
+    if (!in_transition) return "";
     if (epoch == cur_slot) begin
       if (row < ptr) return $sformatf("current-slot entry below the pointer %0d", ptr);
       return "";

@@ -1186,14 +1186,15 @@ endtask
 // SECDED ERRORS IN LINES IN MOTION
 // Bits are flipped in a resident line of the current epoch, then the pointer is
 // driven across its row, so the relocation read finds the error.
+typedef struct {
+  string what;
+  bit dirty;
+  int array;          // 0 tag, 1 data beat 0, 2 data beat 1
+  int bits;
+} rk_ecc_case_t;
+
 task automatic t_rekey_ecc();
-  typedef struct {
-    string what;
-    bit dirty;
-    int array;        // 0 tag, 1 data beat 0, 2 data beat 1
-    int bits;
-  } ecc_case_t;
-  ecc_case_t cases [5];
+  rk_ecc_case_t cases [5];
   la_t lines[$];
   cases[0] = '{"data single clean", 0, 1, 1};
   cases[1] = '{"data single dirty", 1, 2, 1};
