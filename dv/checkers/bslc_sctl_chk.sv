@@ -75,11 +75,19 @@ module bslc_sctl_chk #(
     input logic [     16*39-1:0] tag_entry_s8,
     input logic [   MSHRS-1:0] mshr_install,
     input logic [   ROW_W-1:0] mshr_rows         [MSHRS],
-    input logic                sl_reloc_done
+    input logic                sl_reloc_done,
+    input logic                kc_epoch,
+    input logic [16*ROW_W-1:0] rows_a_s4,
+    input logic [16*ROW_W-1:0] rows_b_s4,
+    input logic [        15:0] fixed_s4,
+    input logic [        15:0] ecc_err_s7,
+    input logic                pass_again_s8,
+    input logic                cap_retry_s8,
+    input logic [        15:0] op_we_s8
 );
 
   localparam logic [1:0] SRC_DEMAND = 2'd0;
-  localparam int S4_STAY_MAX = 1 + 4 * S4_DEPTH;
+  localparam int S4_STAY_MAX = 1 + 5 * S4_DEPTH;
   localparam logic [1:0] SRC_REPLAY = 2'd1;
   localparam logic [1:0] SRC_PASS = 2'd2;
   localparam logic [1:0] SRC_RELOC = 2'd3;
@@ -120,8 +128,15 @@ module bslc_sctl_chk #(
   else $error("%m: more ops between S0 and S4 than the S4 buffer holds");
 
   // RAW RULE
-  // Written apart from the design: an op leaves S4 only when no op at S5-S7
-  // shares a row with it in any bank, and it never waits more than three cycles.
+  // Written apart from the design: an op leaves S4 only when no op at S5-S7,
+  // and no row capture at S8, shares a row with it in any bank, and it never
+  // waits more than four cycles.
+  logic capture_s8;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) capture_s8 <= 1'b0;
+    else capture_s8 <= v_s7 && src_s7 == SRC_RELOC && op_s7_capture;
+  end
+
   logic raw_conflict;
   always_comb begin
     raw_conflict = 1'b0;
@@ -129,6 +144,7 @@ module bslc_sctl_chk #(
       if (v_s5 && rows_s5[ROW_W*b+:ROW_W] == rows_s4[ROW_W*b+:ROW_W]) raw_conflict = 1'b1;
       if (v_s6 && rows_s6[ROW_W*b+:ROW_W] == rows_s4[ROW_W*b+:ROW_W]) raw_conflict = 1'b1;
       if (v_s7 && rows_s7[ROW_W*b+:ROW_W] == rows_s4[ROW_W*b+:ROW_W]) raw_conflict = 1'b1;
+      if (capture_s8 && rows_s8[ROW_W*b+:ROW_W] == rows_s4[ROW_W*b+:ROW_W]) raw_conflict = 1'b1;
     end
   end
 
@@ -148,8 +164,8 @@ module bslc_sctl_chk #(
   end
 
   a_raw_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) s4_wait <= 3)
-  else $error("%m: op waited at S4 for more than three cycles");
+  assert property (@(posedge clk) disable iff (!rst_n) s4_wait <= 4)
+  else $error("%m: op waited at S4 for more than four cycles");
 
   // Time from the I3 pointer compare to the S4 pop, in FIFO order.
   longint cycle_count;
@@ -202,7 +218,9 @@ module bslc_sctl_chk #(
 
   // A line is resident at most once.
   a_hit_once :
-  assert property (@(posedge clk) disable iff (!rst_n) v_s7 |-> $onehot0(hit_vec_s7))
+  assert property (@(posedge clk) disable iff (!rst_n) v_s7 && ecc_err_s7 == 0 |-> $onehot0(
+      hit_vec_s7
+  ))
   else $error("%m: line found in two banks");
 
   // CREDIT COUNTERS
@@ -256,7 +274,7 @@ module bslc_sctl_chk #(
       pass_inflight <= pass_inflight + int'(take_pass) - int'(v_s8 && src_s8 == SRC_PASS);
       reloc_inflight <= reloc_inflight + int'(take_reloc) - int'(v_s8 && src_s8 == SRC_RELOC);
       capture_inflight <= capture_inflight + int'(take_reloc && reloc_capture) -
-          int'(cap_commit_s8);
+          int'(cap_commit_s8 || cap_retry_s8);
       demand_inflight <= demand_inflight + int'(take_demand) - int'(v_s8 && src_s8 == SRC_DEMAND);
       dop_outstanding <= dop_outstanding + int'(sctl_dop_valid) - int'(sdat_dop_credit);
     end
@@ -264,7 +282,7 @@ module bslc_sctl_chk #(
 
   a_pass_release_match :
   assert property (@(posedge clk) disable iff (!rst_n)
-      v_s8 |-> (pass_release_s8 == (src_s8 == SRC_PASS)))
+      v_s8 |-> ((pass_release_s8 || pass_again_s8) == (src_s8 == SRC_PASS)))
   else $error("%m: S8 pass and MSHR release disagree");
 
   a_mshr_conservation :
@@ -347,6 +365,40 @@ module bslc_sctl_chk #(
   a_ptr_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) cap_commit_s8 |-> since_step > S4_STAY_MAX)
   else $error("%m: pointer stepped %0d cycles after the last step", since_step);
+
+  // The row each bank takes at S4 is the one the pointer in force gives.
+  logic [15:0] row_select_bad;
+  always_comb begin
+    for (int b = 0; b < 16; b++) begin
+      logic [ROW_W-1:0] cur_row;
+      logic [ROW_W-1:0] next_row;
+      logic [ROW_W-1:0] want;
+      cur_row  = kc_epoch ? rows_b_s4[ROW_W*b+:ROW_W] : rows_a_s4[ROW_W*b+:ROW_W];
+      next_row = kc_epoch ? rows_a_s4[ROW_W*b+:ROW_W] : rows_b_s4[ROW_W*b+:ROW_W];
+      want = (trans_active && int'(cur_row) < int'(reloc_ptr)) ? next_row : cur_row;
+      row_select_bad[b] = !fixed_s4[b] && (rows_s4[ROW_W*b+:ROW_W] != want);
+    end
+  end
+
+  a_row_select_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_go |-> row_select_bad == 0)
+  else $error("%m: S4 row select disagrees with pointer %0d in banks %04x", $sampled(reloc_ptr),
+              $sampled(row_select_bad));
+
+  // No op writes a line of the current key into a row the pointer has passed.
+  logic old_key_below_ptr;
+  always_comb begin
+    old_key_below_ptr = 1'b0;
+    for (int b = 0; b < 16; b++) begin
+      if (v_s8 && trans_active && op_we_s8[b] && tag_entry_s8[39*b+38] &&
+          tag_entry_s8[39*b+36] == kc_epoch && int'(rows_s8[ROW_W*b+:ROW_W]) < int'(reloc_ptr))
+        old_key_below_ptr = 1'b1;
+    end
+  end
+
+  a_no_old_key_below_ptr :
+  assert property (@(posedge clk) disable iff (!rst_n) !old_key_below_ptr)
+  else $error("%m: entry of the current key written below pointer %0d", $sampled(reloc_ptr));
 
   // STOPPED ROW
   // The decision at S7 used the stop of S6, two cycles before S8.
@@ -443,7 +495,7 @@ module bslc_sctl_chk #(
 
   a_move_no_other_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      v_s7 && src_s7 == SRC_RELOC && !op_s7_capture |-> hit_vec_s7 == 0)
+      v_s7 && src_s7 == SRC_RELOC && !op_s7_capture && ecc_err_s7 == 0 |-> hit_vec_s7 == 0)
   else $error("%m: destination pass found its line in another bank");
 
 endmodule
@@ -504,7 +556,7 @@ bind bslc_sctl bslc_sctl_chk #(
     .dopq_count        (sctl_dopq_count),
     .q1_valid_s8       (sctl_q1_valid_s8),
     .q2_valid_s8       (sctl_q2_valid_s8),
-    .trans_active      (kc_trans_active),
+    .trans_active      (sctl_trans_q),
     .reloc_ptr         (reloc_ptr),
     .reloc_stop        (u_reloc.reloc_stop_q),
     .cap_commit_s8     (sctl_cap_commit_s8),
@@ -525,5 +577,13 @@ bind bslc_sctl bslc_sctl_chk #(
     .tag_entry_s8      (sctl_tag_entry_s8),
     .mshr_install      (u_mshr.mshr_install_q),
     .mshr_rows         (u_mshr.mshr_row_q),
-    .sl_reloc_done     (sl_reloc_done)
+    .sl_reloc_done     (sl_reloc_done),
+    .kc_epoch          (sctl_epoch_q),
+    .rows_a_s4         (u_pipe.pipe_rows_a_s4),
+    .rows_b_s4         (u_pipe.pipe_rows_b_s4),
+    .fixed_s4          (u_pipe.pipe_fixed_s4),
+    .ecc_err_s7        (u_decide.lk_ecc_err),
+    .pass_again_s8     (sctl_pass_again_s8),
+    .cap_retry_s8      (sctl_cap_retry_s8),
+    .op_we_s8          (u_decide.dc_op_we_q & {16{!u_decide.dc_replay_q}})
 );

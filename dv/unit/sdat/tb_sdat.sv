@@ -790,6 +790,12 @@ module tb_sdat;
     if (t < 0 || where[l] < 0 || line_locked(l) || loc_mshr[where[l]]) return;
     dest = pick_loc();
     if (dest < 0 || dest == where[l]) return;
+    // An older queued op may still refetch a line with an injected double
+    // error, so the expected poison is taken once such ops have finished.
+    if (dbl_words[where[l]] != 0) begin
+      drain();
+      if (where[l] < 0 || line_locked(l) || loc_mshr[where[l]] || loc_mshr[dest]) return;
+    end
     capture(t, l);
     repeat ($urandom_range(2)) swap_write(t, rand_line(), rand_mask(), OKAY);
     move(t, dest);
@@ -1121,9 +1127,11 @@ module tb_sdat;
 
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
-      if (u_dut.dq_issue && u_dut.hd_to_swap) n_to_swap++;
-      if (u_dut.dq_head_valid && u_dut.hd_dest_wait && u_dut.hd_ramrd) n_dest_wait_rd++;
-      if (u_dut.dq_head_valid && u_dut.hd_dest_wait && !u_dut.hd_ramrd) n_dest_wait_wr++;
+      if (u_dut.dq_issue && u_dut.u_issue.hd_to_swap) n_to_swap++;
+      if (u_dut.dq_head_valid && u_dut.u_issue.hd_dest_wait) begin
+        if (u_dut.u_issue.hd_ramrd) n_dest_wait_rd++;
+        else n_dest_wait_wr++;
+      end
       if (u_dut.dest_write) n_dest_issue++;
     end
   end
@@ -1534,6 +1542,38 @@ module tb_sdat;
     if (ops_full < 0.95) fail("data pipeline idles under relocation at full load");
   endtask
 
+  // INTERLEAVED FILL BEATS
+  // The memory sends the first beat of another line between the two beats of
+  // a line, for fills, a merged fill and a refetch at once.
+  task automatic test_fill_interleave();
+    int refetch_before = u_mem.refetch_count;
+    u_mem.lat_min = 20;
+    u_mem.lat_max = 24;
+    u_mem.beat0_pct = 100;
+    u_mem.ar_ready_pct = 100;
+    make_resident(70, 700, 0);
+    flip_double(700, 2);
+    for (int k = 0; k < 8; k++) begin
+      force_loc = 710 + k;
+      if (k == 3) op_write(71 + k, rand_line(), 64'h0000_FF00_00FF_0000, 1, 0);
+      else op_read(71 + k, 1, 0);
+      if (k == 4) op_read(70, 1, 0);
+    end
+    force_loc = -1;
+    drain();
+    if (u_mem.interleaved < 4)
+      fail($sformatf("memory interleaved only %0d bursts", u_mem.interleaved));
+    if (u_mem.refetch_count != refetch_before + 1) fail("refetch among the fills missing");
+    for (int k = 0; k < 8; k++) op_read(71 + k, 1, 0);
+    op_read(70, 1, 0);
+    drain();
+    u_mem.beat0_pct = 50;
+    random_traffic(1500, 0, 0, 0, 0);
+    $display("interleaved bursts %0d", u_mem.interleaved);
+    u_mem.lat_min = 4;
+    u_mem.lat_max = 60;
+  endtask
+
   // RESET UNDER TRAFFIC
   // Everything on chip is lost, so the reference restarts from what memory
   // holds once the writes in flight are dropped with it.
@@ -1710,6 +1750,7 @@ module tb_sdat;
         random_traffic(ops, 5, 5, 5, 2);
       end
       "sdat_random_err": begin
+        u_mem.beat0_pct = 30;
         u_mem.ar_ready_pct = 40;
         u_mem.aw_ready_pct = 40;
         u_mem.w_ready_pct = 40;
@@ -1737,6 +1778,7 @@ module tb_sdat;
       "sdat_swap_errors": test_swap_errors();
       "sdat_swap_priority": test_swap_priority();
       "sdat_reloc_perf": test_reloc_perf();
+      "sdat_fill_interleave": test_fill_interleave();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_check();

@@ -12,6 +12,7 @@ module bslc_sctl_decide #(
     input [        71:0] lk_op_s7,
     input [16*ROW_W-1:0] lk_rows_s7,
     input [        15:0] lk_epoch_s7,
+    input [        15:0] lk_fixed_s7,
     input [    16*5-1:0] lk_owner_s7,
     input                kc_epoch,
     input                loss,
@@ -51,30 +52,30 @@ module bslc_sctl_decide #(
     output reg [      4:0] sctl_wslot_s8,
     output reg             sctl_wfull_s8,
     output reg [      5:0] sctl_ref_s8,
-    output reg [      1:0] sctl_act_s8,
-    output reg             sctl_ev_hit_s8,
-    output reg             sctl_ev_miss_s8,
-    output reg [     15:0] sctl_tag_we_s8,
+    output     [      1:0] sctl_act_s8,
+    output                 sctl_ev_hit_s8,
+    output                 sctl_ev_miss_s8,
+    output     [     15:0] sctl_tag_we_s8,
     output reg [16*39-1:0] sctl_tag_entry_s8,
     output reg [ 16*5-1:0] sctl_owner_s8,
-    output reg             sctl_mshr_alloc_s8,
+    output                 sctl_mshr_alloc_s8,
     output reg [      5:0] sctl_mshr_idx_s8,
     output reg [      3:0] sctl_mshr_way_s8,
     output reg [ROW_W-1:0] sctl_mshr_row_s8,
     output reg             sctl_mshr_install_s8,
-    output reg             sctl_pass_release_s8,
-    output reg             sctl_q1_valid_s8,
+    output                 sctl_pass_release_s8,
+    output                 sctl_q1_valid_s8,
     output reg [    101:0] sctl_q1_s8,
-    output reg             sctl_q2_valid_s8,
+    output                 sctl_q2_valid_s8,
     output reg [    101:0] sctl_q2_s8,
-    output reg             sctl_retry_push_s8,
-    output reg             sctl_retry_new_s8,
+    output                 sctl_retry_push_s8,
+    output                 sctl_retry_new_s8,
     output reg [      4:0] sctl_retry_slot_s8,
-    output reg [      2:0] sctl_hold_kind_s8,
+    output     [      2:0] sctl_hold_kind_s8,
     output reg [     10:0] sctl_hold_idx_s8,
     output reg [      1:0] sctl_hold_gen_s8,
-    output reg             sctl_retry_leave_s8,
-    output reg             sctl_poison_clear_s8,
+    output                 sctl_retry_leave_s8,
+    output                 sctl_poison_clear_s8,
     output reg [      7:0] sctl_poison_vec_s8,
     output reg             sctl_ecc_valid_s8,
     output reg             sctl_ecc_uncorr_s8,
@@ -83,16 +84,18 @@ module bslc_sctl_decide #(
     output reg [      6:0] sctl_ecc_syndrome_s8,
     output reg             sctl_ecc_line_valid_s8,
     output reg [     31:0] sctl_ecc_tag_s8,
-    output reg             sctl_mshr_ret_s8,
-    output reg             sctl_wbt_ret_s8,
-    output reg [      1:0] sctl_dop_ret_s8,
-    output reg             sctl_retry_ret_s8,
-    output reg             sctl_cap_commit_s8,
+    output                 sctl_mshr_ret_s8,
+    output                 sctl_wbt_ret_s8,
+    output     [      1:0] sctl_dop_ret_s8,
+    output                 sctl_retry_ret_s8,
+    output                 sctl_cap_commit_s8,
     output reg [     15:0] sctl_cap_vec_s8,
-    output reg             sctl_move_commit_s8,
-    output reg             sctl_move_fail_s8,
-    output reg             sctl_swap_wr_s8,
-    output reg [      3:0] sctl_swap_wr_trk_s8
+    output                 sctl_move_commit_s8,
+    output                 sctl_move_fail_s8,
+    output                 sctl_swap_wr_s8,
+    output reg [      3:0] sctl_swap_wr_trk_s8,
+    output                 sctl_pass_again_s8,
+    output                 sctl_cap_retry_s8
 );
 
   // Shared include files hold more constants than one module uses.
@@ -128,6 +131,7 @@ module bslc_sctl_decide #(
 
   // TAG CHECK
   wire [16*TE_W-1:0] lk_ent;
+  wire [16*TE_W-1:0] lk_corr;
   wire [      15:0] lk_ent_valid;
   wire [      15:0] lk_ecc_single;
   wire [      15:0] lk_ecc_double;
@@ -140,6 +144,8 @@ module bslc_sctl_decide #(
   wire              lk_has_victim;
   wire              lk_any_unlocked;
   wire [       3:0] lk_vic_way;
+  wire [      15:0] lk_vic_vec;
+  wire [      15:0] lk_move_bank;
   // The victim's valid, dirty and epoch bits arrive apart.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [  TE_W-1:0] lk_vic_ent;
@@ -153,6 +159,7 @@ module bslc_sctl_decide #(
       .lk_op_s7        (lk_op_s7),
       .lk_rows_s7      (lk_rows_s7),
       .lk_epoch_s7     (lk_epoch_s7),
+      .lk_fixed_s7     (lk_fixed_s7),
       .lk_rdata_s7     (lk_rdata_s7),
       .kc_epoch        (kc_epoch),
       .mshr_loc_lock_s7(mshr_loc_lock_s7),
@@ -161,6 +168,7 @@ module bslc_sctl_decide #(
       .over_cap_s7     (over_cap_s7),
       .prng_bits       (prng_bits),
       .lk_ent          (lk_ent),
+      .lk_corr         (lk_corr),
       .lk_ent_valid    (lk_ent_valid),
       .lk_ecc_single   (lk_ecc_single),
       .lk_ecc_double   (lk_ecc_double),
@@ -173,6 +181,8 @@ module bslc_sctl_decide #(
       .lk_has_victim   (lk_has_victim),
       .lk_any_unlocked (lk_any_unlocked),
       .lk_vic_way      (lk_vic_way),
+      .lk_vic_vec      (lk_vic_vec),
+      .lk_move_bank    (lk_move_bank),
       .lk_vic_ent      (lk_vic_ent),
       .lk_vic_row      (lk_vic_row),
       .lk_vic_dirty    (lk_vic_dirty)
@@ -253,7 +263,6 @@ module bslc_sctl_decide #(
     end
   endfunction
 
-  // The request's slot, port and token ride in every entry.
   function [SCTL_Q_W-1:0] make_q;
     input dop;
     input [3:0] kind;
@@ -268,9 +277,6 @@ module bslc_sctl_decide #(
       make_q[SCTL_Q_DOP_BIT] = dop;
       make_q[SCTL_Q_KIND_LSB+:SCTL_Q_KIND_W] = kind;
       make_q[SCTL_Q_LOC_LSB+:14] = loc;
-      make_q[SCTL_Q_WSLOT_LSB+:5] = lk_wslot;
-      make_q[SCTL_Q_PORT_LSB+:2] = lk_port;
-      make_q[SCTL_Q_TOKEN_LSB+:7] = lk_token;
       make_q[SCTL_Q_MSHR_LSB+:6] = mshr;
       make_q[SCTL_Q_TAG_LSB+:32] = tag;
       make_q[SCTL_Q_DIRTY_BIT] = dirty;
@@ -290,6 +296,15 @@ module bslc_sctl_decide #(
   localparam [4:0] Q_MERGE_FILL = 5'b01011;
   localparam [4:0] Q_READ_AROUND = 5'b00101;
 
+  // The request's slot, port and token ride in every entry.
+  reg [SCTL_Q_W-1:0] lk_q_base;
+  always @* begin
+    lk_q_base = {SCTL_Q_W{1'b0}};
+    lk_q_base[SCTL_Q_WSLOT_LSB+:5] = lk_wslot;
+    lk_q_base[SCTL_Q_PORT_LSB+:2] = lk_port;
+    lk_q_base[SCTL_Q_TOKEN_LSB+:7] = lk_token;
+  end
+
   wire [13:0] lk_hit_loc = make_loc(lk_hit_way, lk_hit_row);
   wire [13:0] lk_vic_loc = make_loc(lk_vic_way, lk_vic_row);
   wire [13:0] lk_src_loc = make_loc(lk_trk, lk_rows_s7[ROW_W*lk_trk+:ROW_W]);
@@ -305,7 +320,6 @@ module bslc_sctl_decide #(
   reg                        lk_ev_hit;
   reg                        lk_ev_miss;
   reg [                15:0] lk_op_we;
-  reg [       16*TE_W-1:0] lk_op_entry;
   reg                        lk_mshr_alloc;
   reg                        lk_mshr_install;
   reg                        lk_q1_valid;
@@ -324,7 +338,6 @@ module bslc_sctl_decide #(
     lk_ev_hit       = 1'b0;
     lk_ev_miss      = 1'b0;
     lk_op_we        = 16'd0;
-    lk_op_entry     = {(16 * TE_W) {1'b0}};
     lk_mshr_alloc   = 1'b0;
     lk_mshr_install = 1'b0;
     lk_q1_valid     = 1'b0;
@@ -337,8 +350,7 @@ module bslc_sctl_decide #(
     if (lk_pass) begin
       // FAILED-FILL INVALIDATE
       if (lk_hit) begin
-        lk_op_we[lk_hit_way]               = 1'b1;
-        lk_op_entry[TE_W*lk_hit_way+:TE_W] = {TE_W{1'b0}};
+        lk_op_we = lk_hit_vec;
       end
     end else if (lk_capture) begin
       // ROW CAPTURE
@@ -349,11 +361,7 @@ module bslc_sctl_decide #(
       // the data side is told to read the source into the swap entry. A
       // pass without a candidate is sent again later by its tracker.
       if (lk_has_victim) begin
-        lk_op_we[lk_vic_way] = 1'b1;
-        lk_op_entry[TE_W*lk_vic_way+:TE_W] =
-            make_entry(1'b1, trk_dirty[lk_trk], lk_epoch_s7[lk_vic_way], lk_part, lk_tag);
-        lk_op_we[lk_trk] = 1'b1;
-        lk_op_entry[TE_W*lk_trk+:TE_W] = {TE_W{1'b0}};
+        lk_op_we = lk_vic_vec | lk_move_bank;
         if (lk_vic_dirty) begin
           lk_q1_valid = 1'b1;
           lk_q1 = make_q(1'b1, SCTL_DOP_VICTIM_RD, lk_vic_loc, 6'd0,
@@ -428,8 +436,7 @@ module bslc_sctl_decide #(
       lk_q2_valid     = 1'b1;
       lk_poison_clear = lk_poisoned;
       if (lk_write) begin
-        lk_op_we[lk_hit_way] = 1'b1;
-        lk_op_entry[TE_W*lk_hit_way+:TE_W] = lk_hit_ent | lk_dirty_bit;
+        lk_op_we = lk_hit_vec;
         lk_q2 = make_q(1'b1, lk_wfull ? SCTL_DOP_WR_FULL : SCTL_DOP_WR_MERGE, lk_hit_loc, 6'd0,
                        lk_tag, lk_hit_ent[BSLC_TE_DIRTY_BIT], lk_part, Q_PLAIN);
       end else begin
@@ -440,9 +447,7 @@ module bslc_sctl_decide #(
       // ALLOCATING MISS
       lk_ev_miss = 1'b1;
       lk_poison_clear = lk_poisoned;
-      lk_op_we[lk_vic_way] = 1'b1;
-      lk_op_entry[TE_W*lk_vic_way+:TE_W] =
-          make_entry(1'b1, lk_write, lk_epoch_s7[lk_vic_way], lk_part, lk_tag);
+      lk_op_we = lk_vic_vec;
       if (lk_vic_dirty) begin
         lk_q1_valid = 1'b1;
         lk_q1 = make_q(1'b1, SCTL_DOP_VICTIM_RD, lk_vic_loc, 6'd0,
@@ -480,12 +485,31 @@ module bslc_sctl_decide #(
     end
   end
 
-  // ECC WRITE-BACK
-  // Banks the op does not write get their corrected entry back, or an invalid
-  // entry when the error is uncorrectable.
+  // BANK ENTRIES
+  // Each bank gets the entry the op would write there, worked out without
+  // the victim draw, so only the write enables wait for the draw. Banks that
+  // are not written keep the stored entry, which a row capture takes.
+  reg [16*TE_W-1:0] lk_bank_entry;
+  always @* begin
+    for (b = 0; b < 16; b = b + 1) begin
+      if (lk_pass || (lk_move && lk_move_bank[b])) begin
+        lk_bank_entry[TE_W*b+:TE_W] = {TE_W{1'b0}};
+      end else if (lk_move) begin
+        lk_bank_entry[TE_W*b+:TE_W] =
+            make_entry(1'b1, trk_dirty[lk_trk], lk_epoch_s7[b], lk_part, lk_tag);
+      end else if (lk_hit) begin
+        lk_bank_entry[TE_W*b+:TE_W] = lk_ent[TE_W*b+:TE_W] | lk_dirty_bit;
+      end else if (!lk_capture) begin
+        lk_bank_entry[TE_W*b+:TE_W] = make_entry(1'b1, lk_write, lk_epoch_s7[b], lk_part, lk_tag);
+      end else begin
+        lk_bank_entry[TE_W*b+:TE_W] = lk_ent[TE_W*b+:TE_W];
+      end
+    end
+  end
+
+  // ERROR REPORT
   wire        lk_commit = !lk_act_retry && !lk_act_squash;
   wire [15:0] lk_op_we_final = lk_commit ? lk_op_we : 16'd0;
-  wire [15:0] lk_ecc_we = (lk_ecc_single | lk_ecc_double) & ~lk_op_we_final;
 
   reg  [ 3:0] lk_ecc_bank;
   reg         lk_ecc_any_double;
@@ -511,57 +535,127 @@ module bslc_sctl_decide #(
   wire lk_q2_use = lk_commit && lk_q2_valid;
   wire lk_q2_dop = lk_q2_use && lk_q2[SCTL_Q_DOP_BIT];
   wire lk_wbt_use = (lk_q1_use && lk_q1[SCTL_Q_LOCK_BIT]) || (lk_q2_use && lk_q2[SCTL_Q_LOCK_BIT]);
+  wire [15:0] lk_ecc_err = lk_ecc_single | lk_ecc_double;
+
+  // The decision and the replay flag are registered apart. An op that read
+  // an entry with a nonzero syndrome drops its decision at S8, writes the
+  // repairs and goes round again, so the replay sees the corrected entries.
+  reg                        dc_replay_q;
+  reg [                 1:0] dc_act_q;
+  reg                        dc_ev_hit_q;
+  reg                        dc_ev_miss_q;
+  reg [                15:0] dc_op_we_q;
+  reg [                15:0] dc_err_q;
+  reg                        dc_mshr_alloc_q;
+  reg                        dc_pass_q;
+  reg                        dc_q1_use_q;
+  reg                        dc_q2_use_q;
+  reg                        dc_demand_q;
+  reg                        dc_replay_src_q;
+  reg                        dc_retry_q;
+  reg                        dc_commit_q;
+  reg [SCTL_HOLD_KIND_W-1:0] dc_hold_kind_q;
+  reg                        dc_poison_clear_q;
+  reg                        dc_held_mshr_q;
+  reg                        dc_held_data_q;
+  reg                        dc_mshr_used_q;
+  reg                        dc_wbt_used_q;
+  reg [                 1:0] dc_dop_used_q;
+  reg                        dc_capture_q;
+  reg                        dc_move_q;
+  reg                        dc_move_ok_q;
+  reg                        dc_swap_wr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sctl_valid_s8        <= 1'b0;
-      sctl_act_s8          <= SCTL_ACT_COMMIT;
-      sctl_ev_hit_s8       <= 1'b0;
-      sctl_ev_miss_s8      <= 1'b0;
-      sctl_tag_we_s8       <= 16'd0;
-      sctl_mshr_alloc_s8   <= 1'b0;
-      sctl_pass_release_s8 <= 1'b0;
-      sctl_q1_valid_s8     <= 1'b0;
-      sctl_q2_valid_s8     <= 1'b0;
-      sctl_retry_push_s8   <= 1'b0;
-      sctl_retry_new_s8    <= 1'b0;
-      sctl_retry_leave_s8  <= 1'b0;
-      sctl_poison_clear_s8 <= 1'b0;
-      sctl_ecc_valid_s8    <= 1'b0;
-      sctl_mshr_ret_s8     <= 1'b0;
-      sctl_wbt_ret_s8      <= 1'b0;
-      sctl_dop_ret_s8      <= 2'd0;
-      sctl_retry_ret_s8    <= 1'b0;
-      sctl_cap_commit_s8   <= 1'b0;
-      sctl_move_commit_s8  <= 1'b0;
-      sctl_move_fail_s8    <= 1'b0;
-      sctl_swap_wr_s8      <= 1'b0;
+      sctl_valid_s8     <= 1'b0;
+      sctl_ecc_valid_s8 <= 1'b0;
+      dc_replay_q       <= 1'b0;
+      dc_act_q          <= SCTL_ACT_COMMIT;
+      dc_ev_hit_q       <= 1'b0;
+      dc_ev_miss_q      <= 1'b0;
+      dc_op_we_q        <= 16'd0;
+      dc_err_q          <= 16'd0;
+      dc_mshr_alloc_q   <= 1'b0;
+      dc_pass_q         <= 1'b0;
+      dc_q1_use_q       <= 1'b0;
+      dc_q2_use_q       <= 1'b0;
+      dc_demand_q       <= 1'b0;
+      dc_replay_src_q   <= 1'b0;
+      dc_retry_q        <= 1'b0;
+      dc_commit_q       <= 1'b0;
+      dc_hold_kind_q    <= SCTL_HOLD_NONE;
+      dc_poison_clear_q <= 1'b0;
+      dc_held_mshr_q    <= 1'b0;
+      dc_held_data_q    <= 1'b0;
+      dc_mshr_used_q    <= 1'b0;
+      dc_wbt_used_q     <= 1'b0;
+      dc_dop_used_q     <= 2'd0;
+      dc_capture_q      <= 1'b0;
+      dc_move_q         <= 1'b0;
+      dc_move_ok_q      <= 1'b0;
+      dc_swap_wr_q      <= 1'b0;
     end else begin
-      sctl_valid_s8 <= lk_valid_s7;
-      sctl_act_s8 <= lk_act_squash ? SCTL_ACT_SQUASH : lk_act_retry ? SCTL_ACT_RETRY : SCTL_ACT_COMMIT;
-      sctl_ev_hit_s8 <= lk_valid_s7 && lk_commit && lk_ev_hit;
-      sctl_ev_miss_s8 <= lk_valid_s7 && lk_commit && lk_ev_miss;
-      sctl_tag_we_s8 <= lk_valid_s7 ? (lk_op_we_final | lk_ecc_we) : 16'd0;
-      sctl_mshr_alloc_s8 <= lk_valid_s7 && lk_commit && lk_mshr_alloc;
-      sctl_pass_release_s8 <= lk_valid_s7 && lk_pass;
-      sctl_q1_valid_s8 <= lk_valid_s7 && lk_q1_use;
-      sctl_q2_valid_s8 <= lk_valid_s7 && lk_q2_use;
-      sctl_retry_push_s8 <= (lk_demand || lk_replay) && lk_act_retry;
-      sctl_retry_new_s8 <= lk_demand && lk_act_retry;
-      sctl_retry_leave_s8 <= lk_replay && lk_commit;
-      sctl_poison_clear_s8 <= lk_valid_s7 && lk_commit && lk_poison_clear;
-      sctl_ecc_valid_s8 <= lk_valid_s7 && |(lk_ecc_single | lk_ecc_double);
-      sctl_mshr_ret_s8 <= lk_held_mshr && !(lk_commit && lk_mshr_alloc);
-      sctl_wbt_ret_s8 <= lk_held_data && !lk_wbt_use;
-      sctl_dop_ret_s8 <= lk_held_data ? (2'd2 - {1'b0, lk_q1_use} - {1'b0, lk_q2_dop}) : 2'd0;
-      sctl_retry_ret_s8 <= (lk_demand && !lk_act_retry) || (lk_replay && lk_commit);
-      sctl_cap_commit_s8 <= lk_valid_s7 && lk_capture;
-      sctl_move_commit_s8 <= lk_valid_s7 && lk_move && lk_has_victim;
-      sctl_move_fail_s8 <= lk_valid_s7 && lk_move && !lk_has_victim;
-      sctl_swap_wr_s8 <= lk_valid_s7 && lk_commit && lk_swap_wr;
+      sctl_valid_s8     <= lk_valid_s7;
+      sctl_ecc_valid_s8 <= lk_valid_s7 && |lk_ecc_err;
+      dc_replay_q       <= lk_valid_s7 && |lk_ecc_err && !lk_act_squash;
+      dc_act_q <= lk_act_squash ? SCTL_ACT_SQUASH : lk_act_retry ? SCTL_ACT_RETRY : SCTL_ACT_COMMIT;
+      dc_ev_hit_q       <= lk_valid_s7 && lk_commit && lk_ev_hit;
+      dc_ev_miss_q      <= lk_valid_s7 && lk_commit && lk_ev_miss;
+      dc_op_we_q        <= lk_valid_s7 ? lk_op_we_final : 16'd0;
+      dc_err_q          <= lk_valid_s7 ? lk_ecc_err : 16'd0;
+      dc_mshr_alloc_q   <= lk_valid_s7 && lk_commit && lk_mshr_alloc;
+      dc_pass_q         <= lk_valid_s7 && lk_pass;
+      dc_q1_use_q       <= lk_valid_s7 && lk_q1_use;
+      dc_q2_use_q       <= lk_valid_s7 && lk_q2_use;
+      dc_demand_q       <= lk_demand;
+      dc_replay_src_q   <= lk_replay;
+      dc_retry_q        <= lk_act_retry;
+      dc_commit_q       <= lk_commit;
+      dc_hold_kind_q    <= lk_hold_kind;
+      dc_poison_clear_q <= lk_valid_s7 && lk_commit && lk_poison_clear;
+      dc_held_mshr_q    <= lk_held_mshr;
+      dc_held_data_q    <= lk_held_data;
+      dc_mshr_used_q    <= lk_commit && lk_mshr_alloc;
+      dc_wbt_used_q     <= lk_wbt_use;
+      dc_dop_used_q     <= {1'b0, lk_q1_use} + {1'b0, lk_q2_dop};
+      dc_capture_q      <= lk_valid_s7 && lk_capture;
+      dc_move_q         <= lk_valid_s7 && lk_move;
+      dc_move_ok_q      <= lk_has_victim;
+      dc_swap_wr_q      <= lk_valid_s7 && lk_commit && lk_swap_wr;
     end
   end
 
+  // S8 ACTIONS
+  wire dc_keep = !dc_replay_q;
+
+  assign sctl_act_s8 = dc_replay_q ? SCTL_ACT_RETRY : dc_act_q;
+  assign sctl_ev_hit_s8 = dc_keep && dc_ev_hit_q;
+  assign sctl_ev_miss_s8 = dc_keep && dc_ev_miss_q;
+  assign sctl_tag_we_s8 = dc_replay_q ? dc_err_q : (dc_op_we_q | dc_err_q);
+  assign sctl_mshr_alloc_s8 = dc_keep && dc_mshr_alloc_q;
+  assign sctl_pass_release_s8 = dc_keep && dc_pass_q;
+  assign sctl_pass_again_s8 = dc_replay_q && dc_pass_q;
+  assign sctl_q1_valid_s8 = dc_keep && dc_q1_use_q;
+  assign sctl_q2_valid_s8 = dc_keep && dc_q2_use_q;
+  assign sctl_retry_push_s8 = (dc_demand_q || dc_replay_src_q) && (dc_retry_q || dc_replay_q);
+  assign sctl_retry_new_s8 = dc_demand_q && (dc_retry_q || dc_replay_q);
+  assign sctl_hold_kind_s8 = dc_replay_q ? SCTL_HOLD_NONE : dc_hold_kind_q;
+  assign sctl_retry_leave_s8 = dc_keep && dc_replay_src_q && dc_commit_q;
+  assign sctl_poison_clear_s8 = dc_keep && dc_poison_clear_q;
+  assign sctl_mshr_ret_s8 = dc_held_mshr_q && !(dc_keep && dc_mshr_used_q);
+  assign sctl_wbt_ret_s8 = dc_held_data_q && !(dc_keep && dc_wbt_used_q);
+  assign sctl_dop_ret_s8 = !dc_held_data_q ? 2'd0 : dc_replay_q ? 2'd2 : (2'd2 - dc_dop_used_q);
+  assign sctl_retry_ret_s8 = dc_keep &&
+      ((dc_demand_q && !dc_retry_q) || (dc_replay_src_q && dc_commit_q));
+  assign sctl_cap_commit_s8 = dc_keep && dc_capture_q;
+  assign sctl_cap_retry_s8 = dc_replay_q && dc_capture_q;
+  assign sctl_move_commit_s8 = dc_keep && dc_move_q && dc_move_ok_q;
+  assign sctl_move_fail_s8 = dc_move_q && (dc_replay_q || !dc_move_ok_q);
+  assign sctl_swap_wr_s8 = dc_keep && dc_swap_wr_q;
+
+  // A bank with an error gets its corrected entry, or an invalid one when the
+  // error is uncorrectable.
   always @(posedge clk) begin
     sctl_req_s8            <= lk_req;
     sctl_wslot_s8          <= lk_wslot;
@@ -572,10 +666,9 @@ module bslc_sctl_decide #(
     sctl_mshr_way_s8       <= lk_vic_way;
     sctl_mshr_row_s8       <= lk_vic_row;
     sctl_mshr_install_s8   <= lk_mshr_install;
-    sctl_q1_s8             <= lk_q1;
-    sctl_q2_s8             <= lk_q2;
+    sctl_q1_s8             <= lk_q1 | lk_q_base;
+    sctl_q2_s8             <= lk_q2 | lk_q_base;
     sctl_retry_slot_s8     <= (lk_src == SCTL_SRC_REPLAY) ? lk_ref[4:0] : retry_free_slot;
-    sctl_hold_kind_s8      <= lk_hold_kind;
     sctl_hold_idx_s8       <= lk_hold_idx;
     sctl_hold_gen_s8       <= lk_hold_gen;
     sctl_poison_vec_s8     <= poison_match_s7;
@@ -584,16 +677,16 @@ module bslc_sctl_decide #(
     sctl_ecc_row_s8        <= lk_rows_s7[ROW_W*lk_ecc_bank+:ROW_W];
     sctl_ecc_syndrome_s8   <= lk_syndrome[7*lk_ecc_bank+:7];
     sctl_ecc_line_valid_s8 <= !lk_ecc_any_double;
-    sctl_ecc_tag_s8        <= lk_ent[TE_W*lk_ecc_bank+BSLC_TE_TAG_LSB+:BSLC_TAG_W];
+    sctl_ecc_tag_s8        <= lk_corr[TE_W*lk_ecc_bank+BSLC_TE_TAG_LSB+:BSLC_TAG_W];
     sctl_cap_vec_s8        <= lk_cap_vec;
     sctl_swap_wr_trk_s8    <= lk_trk_line_holder;
     for (b = 0; b < 16; b = b + 1) begin
-      if (lk_op_we_final[b]) begin
-        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_op_entry[TE_W*b+:TE_W];
-      end else if (lk_ecc_double[b]) begin
+      if (lk_ecc_double[b]) begin
         sctl_tag_entry_s8[TE_W*b+:TE_W] <= {TE_W{1'b0}};
+      end else if (lk_ecc_single[b]) begin
+        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_corr[TE_W*b+:TE_W];
       end else begin
-        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_ent[TE_W*b+:TE_W];
+        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_bank_entry[TE_W*b+:TE_W];
       end
     end
   end

@@ -1,4 +1,4 @@
-// Tag check at S7: SECDED decode, tag compare, candidate pools and the random victim draw.
+// Tag check at S7: raw tag compare, candidate pools and the random victim draw, with SECDED beside them.
 module bslc_sctl_lookup #(
     parameter ROW_W = 10
 ) (
@@ -6,6 +6,7 @@ module bslc_sctl_lookup #(
     input [        71:0] lk_op_s7,
     input [16*ROW_W-1:0] lk_rows_s7,
     input [        15:0] lk_epoch_s7,
+    input [        15:0] lk_fixed_s7,  // banks whose row the op fixed at I3
     input [   16*46-1:0] lk_rdata_s7,
     input                kc_epoch,
 
@@ -16,8 +17,9 @@ module bslc_sctl_lookup #(
     input        over_cap_s7,
     input [ 7:0] prng_bits,
 
-    // decoded entries
+    // stored and corrected entries
     output [16*39-1:0] lk_ent,
+    output [16*39-1:0] lk_corr,
     output [     15:0] lk_ent_valid,
     output [     15:0] lk_ecc_single,
     output [     15:0] lk_ecc_double,
@@ -34,6 +36,8 @@ module bslc_sctl_lookup #(
     output             lk_has_victim,
     output             lk_any_unlocked,
     output [      3:0] lk_vic_way,
+    output [     15:0] lk_vic_vec,
+    output [     15:0] lk_move_bank,
     output [     38:0] lk_vic_ent,
     output [ROW_W-1:0] lk_vic_row,
     output             lk_vic_dirty
@@ -55,10 +59,12 @@ module bslc_sctl_lookup #(
   wire [ 1:0] lk_src = lk_op_s7[SCTL_OP_SRC_LSB+:2];
   wire [ 3:0] lk_part = lk_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_PART_LSB+:BSLC_PART_W];
   wire [31:0] lk_tag = lk_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
-  wire [ 3:0] lk_trk = lk_op_s7[SCTL_OP_REF_LSB+:4];
   wire lk_move = (lk_src == SCTL_SRC_RELOC) && !lk_op_s7[SCTL_OP_CAPTURE_BIT];
 
   // TAG ECC
+  // The decision uses the stored bits. The decoder runs beside it and only
+  // feeds the repair write and the replay of an op that saw an error, so no
+  // path runs from the tag register through the decoder into the decision.
   genvar g;
   generate
     for (g = 0; g < 16; g = g + 1) begin : g_dec
@@ -68,24 +74,26 @@ module bslc_sctl_lookup #(
       ) u_dec (
           .data      (lk_rdata_s7[ST_W*g+:TE_W]),
           .check     (lk_rdata_s7[ST_W*g+TE_W+:BSLC_TE_CHECK_W]),
-          .data_corr (lk_ent[TE_W*g+:TE_W]),
+          .data_corr (lk_corr[TE_W*g+:TE_W]),
           .err_single(lk_ecc_single[g]),
           .err_double(lk_ecc_double[g]),
           .syndrome  (lk_syndrome[7*g+:7])
       );
+      assign lk_ent[TE_W*g+:TE_W] = lk_rdata_s7[ST_W*g+:TE_W];
     end
   endgenerate
 
   // COMPARE
   // A destination pass reads its own source entry in the source bank and
   // never counts it as a hit.
-  wire [15:0] lk_move_bank = lk_move ? (16'd1 << lk_trk) : 16'd0;
+  // The source bank of a move is the one bank whose row it fixed at I3.
+  assign lk_move_bank = lk_move ? lk_fixed_s7 : 16'd0;
   reg  [15:0] lk_valid_c;
   reg  [15:0] lk_hit_c;
   reg  [15:0] lk_own;
   always @* begin
     for (b = 0; b < 16; b = b + 1) begin
-      lk_valid_c[b] = lk_ent[TE_W*b+BSLC_TE_VALID_BIT] && !lk_ecc_double[b];
+      lk_valid_c[b] = lk_ent[TE_W*b+BSLC_TE_VALID_BIT];
       lk_hit_c[b] = lk_valid_c[b] && !lk_move_bank[b] &&
           (lk_ent[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W] == lk_tag) &&
           (lk_ent[TE_W*b+BSLC_TE_EPOCH_BIT] == lk_epoch_s7[b]);
@@ -140,6 +148,7 @@ module bslc_sctl_lookup #(
   reg [4:0] lk_pool_count;
   reg [4:0] lk_rank;
   reg [3:0] lk_vic_way_c;
+  reg [15:0] lk_vic_vec_c;
   // The low byte of the product is the fraction that the draw drops.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [12:0] lk_scaled = prng_bits * lk_pool_count;
@@ -153,7 +162,8 @@ module bslc_sctl_lookup #(
     lk_rank      = 5'd0;
     lk_vic_way_c = 4'd0;
     for (b = 0; b < 16; b = b + 1) begin
-      if (lk_pool[b] && (lk_rank == lk_pick)) begin
+      lk_vic_vec_c[b] = lk_pool[b] && (lk_rank == lk_pick);
+      if (lk_vic_vec_c[b]) begin
         lk_vic_way_c = b[3:0];
       end
       lk_rank = lk_rank + {4'd0, lk_pool[b]};
@@ -163,6 +173,7 @@ module bslc_sctl_lookup #(
   assign lk_has_victim = |lk_pool;
   assign lk_any_unlocked = |lk_unlocked;
   assign lk_vic_way    = lk_vic_way_c;
+  assign lk_vic_vec    = lk_vic_vec_c;
   assign lk_vic_ent    = lk_ent[TE_W*lk_vic_way_c+:TE_W];
   assign lk_vic_row    = lk_rows_s7[ROW_W*lk_vic_way_c+:ROW_W];
   assign lk_vic_dirty  = lk_valid_c[lk_vic_way_c] && lk_vic_ent[BSLC_TE_DIRTY_BIT];
