@@ -860,6 +860,7 @@ module bslc_tb #(
   int monitor_keys;             // keys taken since reset
   longint unsigned rekey_key_cycle;
   bit trans_seen;
+  bit trans_late;               // the pointer flops follow the transition flag a cycle later
   bit epoch_barked;
   int ptr_seen [SLICES];
   bit [2:0] en_history;         // REKEY_EN over the last three cycles
@@ -880,6 +881,7 @@ module bslc_tb #(
       transition_reset();
       monitor_keys = 0;
       trans_seen = 0;
+      trans_late = 0;
       epoch_barked = 0;
       en_history = 0;
       idle_history = 0;
@@ -966,7 +968,7 @@ module bslc_tb #(
           if (p > rows_owed(m, 1, ROWS))
             monitor_fail($sformatf("slice %0d pointer %0d with at most %0d rows owed", m, p,
                            rows_owed(m, 1, ROWS)));
-        end else if (!tap_trans && !trans_seen && p != 0) begin
+        end else if (!tap_trans && !trans_seen && !trans_late && p != 0) begin
           monitor_fail($sformatf("slice %0d pointer %0d outside a transition", m, p));
         end
         if (p > ROWS) monitor_fail($sformatf("slice %0d pointer %0d above ROWS", m, p));
@@ -975,6 +977,7 @@ module bslc_tb #(
         reloc_ptr[m] = p;
       end
       reloc_busy = tap_busy;
+      trans_late = trans_seen;
       trans_seen = tap_trans;
       en_history = {en_history[1:0], rekey_en};
       idle_history = {idle_history[1:0], !tap_trans && !key_pending};
