@@ -174,8 +174,26 @@ module bslc_sctl_lookup #(
   assign lk_any_unlocked = |lk_unlocked;
   assign lk_vic_way    = lk_vic_way_c;
   assign lk_vic_vec    = lk_vic_vec_c;
-  assign lk_vic_ent    = lk_ent[TE_W*lk_vic_way_c+:TE_W];
-  assign lk_vic_row    = lk_rows_s7[ROW_W*lk_vic_way_c+:ROW_W];
-  assign lk_vic_dirty  = lk_valid_c[lk_vic_way_c] && lk_vic_ent[BSLC_TE_DIRTY_BIT];
+
+  // The victim's fields are picked with the one-hot vector, an AND-OR that
+  // needs no encoded way.
+  reg [ TE_W-1:0] lk_vic_ent_c;
+  reg [ROW_W-1:0] lk_vic_row_c;
+  reg             lk_vic_dirty_c;
+  always @* begin
+    lk_vic_ent_c   = {TE_W{1'b0}};
+    lk_vic_row_c   = {ROW_W{1'b0}};
+    lk_vic_dirty_c = 1'b0;
+    for (b = 0; b < 16; b = b + 1) begin
+      lk_vic_ent_c = lk_vic_ent_c | ({TE_W{lk_vic_vec_c[b]}} & lk_ent[TE_W*b+:TE_W]);
+      lk_vic_row_c = lk_vic_row_c | ({ROW_W{lk_vic_vec_c[b]}} & lk_rows_s7[ROW_W*b+:ROW_W]);
+      lk_vic_dirty_c = lk_vic_dirty_c ||
+          (lk_vic_vec_c[b] && lk_valid_c[b] && lk_ent[TE_W*b+BSLC_TE_DIRTY_BIT]);
+    end
+  end
+
+  assign lk_vic_ent   = lk_vic_ent_c;
+  assign lk_vic_row   = lk_vic_row_c;
+  assign lk_vic_dirty = lk_vic_dirty_c;
 
 endmodule
