@@ -46,6 +46,9 @@ module bslc_sctl_chk #(
     input logic [         5:0] retry_avail,
     input logic [   MSHRS-1:0] mshr_valid,
     input logic [         5:0] retry_count,
+    input logic                retry_push_new,
+    input logic [         4:0] retry_push_slot,
+    input logic [RETRY_DEPTH-1:0] retry_valid,
     input logic                sctl_dop_valid,
     input logic                sdat_dop_credit,
     input logic                sdat_mshr_done,
@@ -312,6 +315,11 @@ module bslc_sctl_chk #(
         RETRY_DEPTH
     );
 
+  a_retry_new_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_push_new |-> !retry_valid[retry_push_slot])
+  else $error("%m: new retry entry written over valid slot %0d", $sampled(retry_push_slot));
+
   // The data side's queue is never found full at commit.
   a_dop_queue_never_full :
   assert property (@(posedge clk) disable iff (!rst_n) dop_outstanding <= DOP_DEPTH)
@@ -548,6 +556,9 @@ bind bslc_sctl bslc_sctl_chk #(
     .retry_avail       (u_issue.issue_retry_avail_q),
     .mshr_valid        (mshr_valid),
     .retry_count       (retry_count),
+    .retry_push_new    (sctl_retry_new_s8),
+    .retry_push_slot   (sctl_retry_slot_s8),
+    .retry_valid       (u_retry.retry_valid_q),
     .sctl_dop_valid    (sctl_dop_valid),
     .sdat_dop_credit   (sdat_dop_credit),
     .sdat_mshr_done    (sdat_mshr_done),

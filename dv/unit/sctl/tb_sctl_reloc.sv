@@ -1,6 +1,7 @@
 // Slice-control relocation testbench with a data-side model that holds line values.
 module tb_sctl_reloc_harness #(
-    parameter int ROWS = 64
+    parameter int    ROWS = 64,
+    parameter string TEST = "rekey"
 ) ();
 
   import bslc_tb_pkg::idf_row;
@@ -802,6 +803,92 @@ module tb_sctl_reloc_harness #(
     residency_walk("after two transitions back to back");
   endtask
 
+  // FULL RETRY STRUCTURE
+  // Writeback trackers that the model never frees hold all but one retry
+  // entry, so demands share the last slot while relocation ops run between
+  // them. A new entry must never land on a slot that is still valid.
+  localparam int PARKED = RETRY_DEPTH - 1;
+  localparam int GATES = 4;
+  int          last_slot_pushes = 0;
+  logic        other_at_s8 = 1'b0;
+  logic [31:0] gate_tag[GATES];
+  bit          gate_on = 1'b0;
+  int          full_cycles = 0;
+
+  // Each gate line is held by a tracker of its own whenever no request is
+  // open on it, so a demand to it takes the last slot. The trackers let go
+  // once that slot has been taken for a few cycles.
+  always @(posedge clk) begin
+    if (rst_n && gate_on) begin
+      full_cycles = (int'(dut.retry_count) == RETRY_DEPTH) ? full_cycles + 1 : 0;
+      for (int g = 0; g < GATES; g++) begin
+        if (!line_busy.exists(gate_tag[g])) sdat_wbt_valid[WBTS-1-PARKED-g] <= 1'b1;
+        else if (full_cycles > 8) sdat_wbt_valid[WBTS-1-PARKED-g] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      other_at_s8 <= dut.sctl_v_s8 && !dut.u_decide.dc_demand_q &&
+          !dut.u_decide.dc_replay_src_q;
+      if (dut.sctl_retry_push_s8 && dut.sctl_retry_new_s8) begin
+        if (dut.u_retry.retry_valid_q[dut.sctl_retry_slot_s8])
+          fail($sformatf("new retry entry of %h written over valid slot %0d",
+                         dut.sctl_req_s8[47:16], dut.sctl_retry_slot_s8));
+        if (int'(dut.retry_count) == PARKED && other_at_s8) last_slot_pushes++;
+      end
+    end
+  end
+
+  task automatic run_retry_full();
+    logic [31:0] parked[$];
+    logic [31:0] saved_pool[$];
+    int start;
+    for (int i = 0; i < PARKED; i++) begin
+      parked.push_back(32'h3000_0000 | 32'(i));
+      sdat_wbt_valid[WBTS-1-i] <= 1'b1;
+      sdat_wbt_tag[32*(WBTS-1-i)+:32] <= parked[i];
+    end
+    @(posedge clk);
+
+    // park the reads
+    saved_pool = pool;
+    pool = parked;
+    write_percent = 0;
+    run_for(PARKED);
+    traffic_on = 1'b0;
+    start = int'(cycle);
+    while (int'(dut.retry_count) != PARKED && int'(cycle) - start < 5000) @(posedge clk);
+    if (int'(dut.retry_count) != PARKED)
+      fail($sformatf("%0d retry entries parked, expected %0d", dut.retry_count, PARKED));
+
+    // demands through the last slot while rows move
+    pool = saved_pool[0:7];
+    for (int g = 0; g < GATES; g++) begin
+      gate_tag[g] = 32'h3100_0000 | 32'(g);
+      sdat_wbt_tag[32*(WBTS-1-PARKED-g)+:32] <= gate_tag[g];
+      repeat (3) pool.push_back(gate_tag[g]);
+    end
+    gate_on = 1'b1;
+    write_percent = 60;
+    cfg_reloc_period = 16'd1;
+    start_transition({$urandom, $urandom, $urandom, $urandom});
+    run_for(2000);
+
+    // free the parked lines and let the transition finish
+    traffic_on = 1'b0;
+    gate_on = 1'b0;
+    for (int i = 0; i < PARKED + GATES; i++) sdat_wbt_valid[WBTS-1-i] <= 1'b0;
+    while (transitions == 0) run_for(100);
+    pool = saved_pool;
+    wait_quiet();
+    residency_walk("after the full retry structure");
+    $display("new retry entries in the last slot behind another source %0d", last_slot_pushes);
+    if (last_slot_pushes == 0)
+      fail("no demand took the last retry slot behind an op of another source");
+  endtask
+
   initial begin
     int lines;
     int seed_lines;
@@ -821,6 +908,13 @@ module tb_sctl_reloc_harness #(
     run_for(3000);
     wait_quiet();
     residency_walk("warm");
+
+    if (TEST == "retry_full") begin
+      run_retry_full();
+      if (errors == 0) $display("TEST PASSED sctl_reloc_retry_full");
+      else $display("TEST FAILED sctl_reloc_retry_full with %0d errors", errors);
+      $finish;
+    end
 
     // Each chunk stops short of the rows the transition owes, so one walk
     // runs with the pointer part way.
@@ -867,4 +961,11 @@ endmodule
 
 module tb_sctl_reloc_tiny;
   tb_sctl_reloc_harness #(.ROWS(16)) u_harness ();
+endmodule
+
+module tb_sctl_reloc_retry_full;
+  tb_sctl_reloc_harness #(
+      .ROWS(64),
+      .TEST("retry_full")
+  ) u_harness ();
 endmodule
