@@ -577,7 +577,9 @@ module bslc_sctl #(
       .retry_match_gen_s7     (retry_match_gen_s7),
       .retry_s7_slot          (sctl_op_s7[SCTL_OP_REF_LSB+:5]),
       .retry_s7_behind_waiting(retry_behind_waiting_s7),
-      .retry_pick_excl_valid  (sctl_v_s8),
+      // Only a new entry takes its slot at S8. Other ops carry an unused pick,
+      // and excluding it leaves the S7 demand no slot when all but one are held.
+      .retry_pick_excl_valid  (sctl_retry_new_s8),
       .retry_pick_excl_slot   (sctl_retry_slot_s8),
       .retry_free_slot        (retry_free_slot),
       .retry_count            (retry_count)
