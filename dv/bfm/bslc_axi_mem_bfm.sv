@@ -60,10 +60,34 @@ module bslc_axi_mem_bfm #(
   burst_t rd_pend[$];
   burst_t aw_pend[$];
   burst_t wr_pend[$];
-  burst_t cur_r;
+  burst_t r_act[$];            // reads with some beats sent
+  int r_act_beat[$];           // next beat of each, in step with r_act
+  int r_cur;                   // index in r_act of the beat on the bus, -1 if none
   int ar_low;
   int aw_low;
   int w_low;
+
+  // R INTERLEAVING KNOBS
+  // Percent of beats that move to another read, -1 takes 50 while dn_jitter is on and
+  // 0 otherwise. At 100 two reads that are ready together go out as A0 B0 A1 B1.
+  int r_interleave_pct = -1;
+  bit r_hold;                  // no new R beat is presented while set
+  longint unsigned r_switches; // beats sent for another read than the beat before
+
+  typedef struct {
+    bit [7:0] id;
+    addr_t addr;
+    int beat;
+    bit last;
+    longint unsigned t;
+  } r_beat_t;
+  r_beat_t r_log[$];
+  bit r_log_en;
+
+  initial begin
+    int value;
+    if ($value$plusargs("DN_INTERLEAVE=%d", value)) r_interleave_pct = value;
+  end
 
   // READY is never low for more than 16 cycles in a row while VALID is high
   function automatic bit ready_draw(int pct, bit valid, ref int low);
@@ -73,8 +97,6 @@ module bslc_axi_mem_bfm #(
     else low = 0;
     return r;
   endfunction
-  int r_beat;
-  bit r_busy;
 
   function automatic int jitter();
     if (dn_jitter <= 0) return 0;
@@ -97,7 +119,7 @@ module bslc_axi_mem_bfm #(
       foreach (aw_pend[i]) if (aw_pend[i].id == id) return 1;
     end else begin
       foreach (rd_pend[i]) if (rd_pend[i].id == id) return 1;
-      if (r_busy && cur_r.id == id && !(rvalid && rready && rlast)) return 1;
+      foreach (r_act[i]) if (r_act[i].id == id && !(i == r_cur && rvalid && rready && rlast)) return 1;
     end
     return 0;
   endfunction
@@ -165,9 +187,10 @@ module bslc_axi_mem_bfm #(
   endfunction
 
   // pick a ready response that is the oldest of its ID, at random among IDs
-  function automatic int pick(ref burst_t q[$]);
+  function automatic int pick(ref burst_t q[$], input bit reads = 0);
     int cand[$];
     bit [7:0] seen[$];
+    if (reads) foreach (r_act[i]) seen.push_back(r_act[i].id);
     foreach (q[i]) begin
       bit older;
       older = 0;
@@ -181,14 +204,40 @@ module bslc_axi_mem_bfm #(
     return cand[$urandom_range(cand.size() - 1)];
   endfunction
 
+  function automatic int interleave_pct();
+    if (r_interleave_pct >= 0) return r_interleave_pct;
+    return dn_jitter > 0 ? 50 : 0;
+  endfunction
+
+  // index in r_act of the read that sends the next beat, starting a new one if needed
+  function automatic int pick_beat();
+    int i;
+    int other[$];
+    int pct;
+    pct = interleave_pct();
+    if (r_cur >= 0 && (pct == 0 || $urandom_range(99) >= pct)) return r_cur;
+    foreach (r_act[k]) if (k != r_cur) other.push_back(k);
+    i = pick(rd_pend, 1);
+    if (i >= 0 && (pct > 0 || r_act.size() == 0)) begin
+      r_act.push_back(rd_pend[i]);
+      r_act_beat.push_back(0);
+      rd_pend.delete(i);
+      other.push_back(r_act.size() - 1);
+    end
+    if (other.size() > 0) return other[$urandom_range(other.size() - 1)];
+    return r_cur;
+  endfunction
+
+  final if (r_switches > 0) $display("memory %0d: %0d R beats interleaved", PORT, r_switches);
+
   always @(negedge clk)
-    dn_open[PORT] = rd_pend.size() + aw_pend.size() + wr_pend.size() + int'(r_busy) +
+    dn_open[PORT] = rd_pend.size() + aw_pend.size() + wr_pend.size() + r_act.size() +
                     int'(rvalid) + int'(bvalid);
 
   // READ ADDRESS AND DATA
   always @(posedge clk or negedge rst_n) begin
     burst_t r;
-    int i;
+    int next;
     bit [511:0] line;
     addr_t a;
     if (!rst_n) begin
@@ -196,7 +245,9 @@ module bslc_axi_mem_bfm #(
       rvalid  <= 1'b0;
       rlast   <= 1'b0;
       rd_pend.delete();
-      r_busy = 0;
+      r_act.delete();
+      r_act_beat.delete();
+      r_cur = -1;
     end else begin
       if (arvalid && arready) begin
         check_shape(0, arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos);
@@ -226,27 +277,26 @@ module bslc_axi_mem_bfm #(
 
       if (rvalid && rready) begin
         dn_r_busy[PORT]++;
+        if (r_log_en)
+          r_log.push_back('{r_act[r_cur].id, r_act[r_cur].addr, r_act_beat[r_cur], rlast, cycle});
+        r_act_beat[r_cur]++;
         if (rlast) begin
-          r_busy = 0;
-          if (slice_id(cur_r.id)) dn_fill_done[cur_r.addr[39:6]] = cycle;
+          if (slice_id(r_act[r_cur].id)) dn_fill_done[r_act[r_cur].addr[39:6]] = cycle;
+          r_act.delete(r_cur);
+          r_act_beat.delete(r_cur);
+          r_cur = -1;
         end
-        else r_beat++;
       end
       if (!rvalid || rready) begin
-        if (!r_busy) begin
-          i = pick(rd_pend);
-          if (i >= 0) begin
-            cur_r = rd_pend[i];
-            rd_pend.delete(i);
-            r_busy = 1;
-            r_beat = 0;
-          end
-        end
-        if (r_busy) begin
-          rid    <= cur_r.id;
-          rdata  <= cur_r.resp == OKAY ? cur_r.data[r_beat] : {8{32'hDEAD_BEEF}};
-          rresp  <= cur_r.resp;
-          rlast  <= (r_beat == int'(cur_r.len));
+        next = r_hold ? -1 : pick_beat();
+        if (next >= 0) begin
+          if (r_cur >= 0 && next != r_cur) r_switches++;
+          r_cur = next;
+          r = r_act[r_cur];
+          rid    <= r.id;
+          rdata  <= r.resp == OKAY ? r.data[r_act_beat[r_cur]] : {8{32'hDEAD_BEEF}};
+          rresp  <= r.resp;
+          rlast  <= (r_act_beat[r_cur] == int'(r.len));
           rvalid <= 1'b1;
         end else begin
           rvalid <= 1'b0;
