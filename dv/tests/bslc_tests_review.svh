@@ -616,6 +616,37 @@ task automatic loss_fresh_read(int s, string what);
   if (!resident(f)) fail($sformatf("%s: read miss of %09x not installed", what, f));
 endtask
 
+// While the flag is set, read misses and partial-write misses of the slice fail
+// and are not installed. Full-line writes, hits and other slices are served.
+task automatic loss_while_set(int s, string what);
+  la_t f;
+  la_t g;
+  la_t h;
+  la_t o;
+  int sg;
+  f = rand_la(s);
+  g = rand_la(s);
+  h = rand_la(s);
+  o = rand_la(s ^ 1);
+  expect_resp(rd(3, 8'h56, pa_of(f), 1), SLVERR);
+  sg = wr(0, 8'h57, pa_of(g), 1, 5, INCR, CACHE_WBACK, 0, 1);
+  wstrb[sg][0][0] = 1'b0;
+  expect_resp(sg, SLVERR);
+  expect_resp(wr(1, 8'h58, pa_of(h), 1), OKAY);
+  expect_resp(rd(2, 8'h59, pa_of(o), 1), OKAY);
+  wait_idle();
+  expect_resp(rd(2, 8'h5A, pa_of(h), 1), OKAY);
+  wait_idle();
+  snapshot();
+  if (resident(f)) fail($sformatf("%s: read miss %09x installed while LOSS is set", what, f));
+  if (resident(g)) fail($sformatf("%s: partial write miss %09x installed while LOSS is set", what, g));
+  if (mem_line(g) != init_line(g))
+    fail($sformatf("%s: partial write miss %09x reached memory while LOSS is set", what, g));
+  if (!resident(h)) fail($sformatf("%s: full-line write %09x not installed", what, h));
+  if (!resident(o)) fail($sformatf("%s: read miss %09x of slice %0d not installed", what, o, s ^ 1));
+  loss_expect(s, 1, what);
+endtask
+
 // Nine dirty lines with double flips are evicted. Eight fill the poisoned-line
 // table and the ninth sets the slice's flag.
 task automatic t_loss_ovf();
@@ -661,18 +692,7 @@ task automatic t_loss_ovf();
   foreach (d[i]) expect_resp(rd(i % PORTS, 8'h51, pa_of(d[i]), 1), SLVERR);
   wait_idle();
 
-  // other slices and hits in this slice are served
-  begin
-    la_t o;
-    la_t h;
-    o = rand_la(s ^ 1);
-    expect_resp(rd(0, 8'h52, pa_of(o), 1), OKAY);
-    h = rand_la(s);
-    expect_resp(wr(1, 8'h53, pa_of(h), 1), OKAY);
-    wait_idle();
-    expect_resp(rd(2, 8'h54, pa_of(h), 1), OKAY);
-    wait_idle();
-  end
+  loss_while_set(s, "nine poisoned victims");
 
   // clearing the flag serves read misses again, the eight listed lines still fail
   apb_wr(REG_IRQ_STATUS, 32'hFFFF_FFFF);
@@ -724,6 +744,7 @@ task automatic t_loss_tag();
     fail($sformatf("uncorrectable tag of a dirty line: IRQ_STATUS %08x lacks ECC_UNCORR", v));
   expect_resp(rd(2, 8'h62, pa_of(x), 1), SLVERR);
   wait_idle();
+  loss_while_set(s, "uncorrectable tag of a dirty line");
 
   apb_wr(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   apb_wr(REG_LOSS, 32'(1) << s);
