@@ -468,6 +468,7 @@ localparam int PT_BLOCK_BOUND = 1000;
 localparam int PT_BLOCK_OPEN = 31;
 localparam int PT_OTHER_GAP = 200;      // cycles between two completions of one port
 localparam int PT_OTHER_SHARE = 50;     // percent of the rate without pass-through reads
+localparam int PT_STREAM_BUSY = 70;     // percent of cycles with a beat on master 0 R
 
 bit pt_stream_on;
 bit pt_other_on;
@@ -528,6 +529,8 @@ task automatic t_pt_block();
   longint unsigned t_start;
   longint unsigned alone [PORTS];
   longint unsigned alone_cycles;
+  longint unsigned busy0;
+  real busy;
   int worst;
   start_block();
   for (int i = 0; i < 128; i++) hot.push_back(rand_la(0));
@@ -558,6 +561,7 @@ task automatic t_pt_block();
   wait_cycles(600);
   pt_other_clear();
   t_start = cycle;
+  busy0 = dn_r_busy[0];
   worst = 0;
   for (int k = 0; k < 12; k++) begin
     int s;
@@ -580,10 +584,14 @@ task automatic t_pt_block();
                      la, txn[s].t_done - txn[s].t_addr, PT_BLOCK_OPEN, PT_BLOCK_BOUND));
     wait_cycles(100);
   end
+  busy = 100.0 * real'(dn_r_busy[0] - busy0) / real'(cycle - t_start);
   pt_stream_on = 0;
   pt_other_on = 0;
-  $display("pt_block: %0d pass-through reads, worst cacheable read %0d cycles, bound %0d",
-           pt_stream_reads, worst, PT_BLOCK_BOUND);
+  $display("pt_block: %0d pass-through reads, master 0 R busy %0.1f%%, worst cacheable read %0d cycles, bound %0d",
+           pt_stream_reads, busy, worst, PT_BLOCK_BOUND);
+  if (busy < real'(PT_STREAM_BUSY))
+    fail($sformatf("master 0 R busy %0.1f%%, the pass-through stream must keep it above %0d%%",
+                   busy, PT_STREAM_BUSY));
 
   for (int p = 1; p < PORTS; p++) begin
     real rate;
