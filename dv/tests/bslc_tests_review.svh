@@ -460,11 +460,14 @@ endtask
 
 // PASS-THROUGH READS BESIDE A CACHEABLE READ ON ONE PORT
 // Port 0 keeps 31 pass-through reads of 8 beats open, 124 of the 128 reorder
-// lines, and one cacheable read. The pass-through reads accepted before the
-// cacheable one hold at most 248 beats, so the read bound covers those beats
-// twice, a 100-cycle fill and the hit latency. Ports 1 to 3 read hits of
-// slice 0 throughout, first without the pass-through reads to set their rate.
-localparam int PT_BLOCK_BOUND = 1000;
+// lines, and one cacheable read. Once a pass-through read has sent its last
+// beat, R may turn to the cacheable read, so a fair port makes it wait for at
+// most two of them (16 beats). A miss also waits at memory behind at most eight
+// pass-through bursts (64 beats) and the 100-cycle latency. With the 24-cycle
+// hit latency and pipeline slack this gives the bound of 300 cycles. Ports 1 to
+// 3 read hits of slice 0 throughout, first without the pass-through reads to
+// set their rate.
+localparam int PT_BLOCK_BOUND = 300;
 localparam int PT_BLOCK_OPEN = 31;
 localparam int PT_OTHER_GAP = 200;      // cycles between two completions of one port
 localparam int PT_OTHER_SHARE = 50;     // percent of the rate without pass-through reads
