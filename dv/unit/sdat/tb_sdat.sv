@@ -9,13 +9,15 @@ module tb_sdat;
   localparam int DOP_DEPTH = 32;
 
   // DATA-OP KINDS
-  localparam bit [2:0] RD_HIT = 3'd0;
-  localparam bit [2:0] WR_FULL = 3'd1;
-  localparam bit [2:0] WR_MERGE = 3'd2;
-  localparam bit [2:0] VICTIM_RD = 3'd3;
-  localparam bit [2:0] MSHR_LOAD = 3'd4;
-  localparam bit [2:0] WR_AROUND = 3'd5;
-  localparam bit [2:0] RD_ERR = 3'd6;
+  localparam bit [3:0] RD_HIT = 4'd0;
+  localparam bit [3:0] WR_FULL = 4'd1;
+  localparam bit [3:0] WR_MERGE = 4'd2;
+  localparam bit [3:0] VICTIM_RD = 4'd3;
+  localparam bit [3:0] MSHR_LOAD = 4'd4;
+  localparam bit [3:0] WR_AROUND = 4'd5;
+  localparam bit [3:0] RD_ERR = 4'd6;
+  localparam bit [3:0] SWAP_WR = 4'd7;
+  localparam bit [3:0] SWAP_RD = 4'd8;
 
   localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] SLVERR = 2'b10;
@@ -33,8 +35,10 @@ module tb_sdat;
   logic [4:0] sdat_in_wslot;
   logic sl_wd_credit;
   logic sctl_dop_valid;
-  logic [2:0] sctl_dop_kind;
+  logic [3:0] sctl_dop_kind;
   logic [13:0] sctl_dop_loc;
+  logic [13:0] sctl_dop_loc2;
+  logic [3:0] sctl_dop_trk;
   logic [4:0] sctl_dop_wslot;
   logic [1:0] sctl_dop_port;
   logic [6:0] sctl_dop_token;
@@ -45,6 +49,8 @@ module tb_sdat;
   logic [1:0] sctl_dop_resp;
   logic sctl_dop_write;
   logic sdat_dop_credit;
+  logic sdat_reloc_done;
+  logic [3:0] sdat_reloc_done_idx;
   logic sctl_fetch_valid;
   logic [5:0] sctl_fetch_mshr;
   logic [31:0] sctl_fetch_tag;
@@ -107,6 +113,8 @@ module tb_sdat;
       .sctl_dop_valid        (sctl_dop_valid),
       .sctl_dop_kind         (sctl_dop_kind),
       .sctl_dop_loc          (sctl_dop_loc),
+      .sctl_dop_loc2         (sctl_dop_loc2),
+      .sctl_dop_trk          (sctl_dop_trk),
       .sctl_dop_wslot        (sctl_dop_wslot),
       .sctl_dop_port         (sctl_dop_port),
       .sctl_dop_token        (sctl_dop_token),
@@ -117,6 +125,8 @@ module tb_sdat;
       .sctl_dop_resp         (sctl_dop_resp),
       .sctl_dop_write        (sctl_dop_write),
       .sdat_dop_credit       (sdat_dop_credit),
+      .sdat_reloc_done       (sdat_reloc_done),
+      .sdat_reloc_done_idx   (sdat_reloc_done_idx),
       .sctl_fetch_valid      (sctl_fetch_valid),
       .sctl_fetch_mshr       (sctl_fetch_mshr),
       .sctl_fetch_tag        (sctl_fetch_tag),
@@ -464,7 +474,7 @@ module tb_sdat;
   endfunction
 
   // DRIVERS
-  task automatic drive_dop(bit [2:0] kind, int loc, int wslot, int id, int mshr, bit [31:0] tag,
+  task automatic drive_dop(bit [3:0] kind, int loc, int wslot, int id, int mshr, bit [31:0] tag,
                            bit dirty, bit [1:0] resp);
     sctl_dop_valid = 1;
     sctl_dop_kind  = kind;
@@ -478,6 +488,8 @@ module tb_sdat;
     sctl_dop_part  = 4'd3;
     sctl_dop_resp  = resp;
     sctl_dop_write = 0;
+    sctl_dop_loc2  = 0;
+    sctl_dop_trk   = 0;
     dop_credits--;
     if (kind == VICTIM_RD || kind == WR_AROUND) wbt_credits--;
   endtask
@@ -1048,6 +1060,84 @@ module tb_sdat;
     drain();
   endtask
 
+  // CORRECTION WRITE-BACK AGAINST A YOUNGER WRITE
+  // A dirty victim with a single-bit error is read for its writeback, and a
+  // full-line write of the new line to the same location issues in the next
+  // cycle. The corrected victim must never land on top of the new line. The
+  // same order must hold when a clean line with a double error is refetched
+  // while a younger write to its location is already in the pipeline.
+  int watch_loc = -1;
+  longint watch_rd[$];
+  longint watch_wr[$];
+
+  always @(posedge clk) begin
+    if (watch_loc >= 0 && u_dut.u_data_ram0.en && u_dut.u_data_ram0.addr == watch_loc) begin
+      if (u_dut.u_data_ram0.we) watch_wr.push_back(cyc);
+      else watch_rd.push_back(cyc);
+    end
+  end
+
+  // Mode 0 runs the pair alone, mode 1 puts reads of other lines behind it so
+  // that both writes pass through the write queue, and mode 2 backs the queue
+  // up first so that the pair issues from a full queue.
+  task automatic wb_order_case(int victim, int line, int loc, int mode, bit double_err);
+    int slot, id;
+    bit [511:0] data = rand_line();
+    make_resident(victim, loc, !double_err);
+    for (int k = 0; k < 3; k++) make_resident(90 + k, 40 + k, 0);
+    stage_write(data, '1, slot);
+    if (double_err) begin
+      flip(loc, 3, 5);
+      flip(loc, 3, 50);
+    end else begin
+      flip(loc, 6, 21);
+    end
+    if (mode == 2) begin
+      rsp_ready_pct = 0;
+      for (int k = 0; k < 8; k++) op_read(90 + k % 3, 1, 0);
+    end
+    wait_res(2, 0, 1, 0);
+    watch_loc = loc;
+    watch_rd.delete();
+    watch_wr.delete();
+    if (double_err) begin
+      id = take_id(1, golden[victim], OKAY, 1);
+      drive_dop(RD_HIT, loc, 0, id, 0, line_tag[victim], 0, OKAY);
+      cycle();
+      where[victim] = -1;
+    end else begin
+      drive_victim(loc, 0);
+      cycle();
+    end
+    id = take_id(0, 0, OKAY, 0);
+    drive_dop(WR_FULL, loc, slot, id, 0, line_tag[line], 0, OKAY);
+    loc_valid[loc] = 1;
+    loc_line[loc]  = line;
+    loc_dirty[loc] = 1;
+    where[line]    = loc;
+    gpoison[line]  = 0;
+    golden[line]   = data;
+    flipped[loc]   = 0;
+    cycle();
+    if (mode == 1) for (int k = 0; k < 6; k++) op_read(90 + k % 3, 1, 0);
+    idle(12);
+    rsp_ready_pct = 100;
+    drain();
+    watch_loc = -1;
+    if (watch_wr.size() != 2 || watch_rd.size() != (double_err ? 2 : 1))
+      fail($sformatf("location %0d saw reads %p and writes %p", loc, watch_rd, watch_wr));
+    op_read(line, 1, 0);
+    drain();
+  endtask
+
+  task automatic test_wb_order();
+    for (int mode = 0; mode < 3; mode++) begin
+      wb_order_case(0, 1, 3, mode, 0);
+      wb_order_case(4, 5, 6, mode, 1);
+      if (where[0] >= 0 || where[4] >= 0) fail("replaced line still mapped");
+    end
+  endtask
+
   // RESET UNDER TRAFFIC
   // Everything on chip is lost, so the reference restarts from what memory
   // holds once the writes in flight are dropped with it.
@@ -1173,6 +1263,8 @@ module tb_sdat;
     sctl_dop_valid = 0;
     sctl_dop_kind = 0;
     sctl_dop_loc = 0;
+    sctl_dop_loc2 = 0;
+    sctl_dop_trk = 0;
     sctl_dop_wslot = 0;
     sctl_dop_port = 0;
     sctl_dop_token = 0;
@@ -1232,6 +1324,7 @@ module tb_sdat;
       "sdat_error_answers": test_error_answers();
       "sdat_errout_busy": test_errout_busy();
       "sdat_perf": test_perf();
+      "sdat_wb_order": test_wb_order();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_check();
