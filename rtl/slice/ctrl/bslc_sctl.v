@@ -486,6 +486,9 @@ module bslc_sctl #(
   wire               sctl_pass_again_s8;
   wire               sctl_cap_retry_s8;
 
+  // Only an allocating S8 op keeps its pick from the S7 op. A pass or a
+  // relocation op holds no MSHR credit, and its pick can be the one MSHR
+  // left for the miss behind it.
   bslc_sctl_mshr #(
       .MSHRS(MSHRS),
       .ROW_W(ROW_W)
@@ -513,7 +516,7 @@ module bslc_sctl #(
       .mshr_line_match_s7  (mshr_line_match_s7),
       .mshr_loc_match_s7   (mshr_loc_match_s7),
       .mshr_loc_lock_s7    (mshr_loc_lock_s7),
-      .mshr_pick_excl_valid(sctl_v_s8),
+      .mshr_pick_excl_valid(sctl_mshr_alloc_s8),
       .mshr_pick_excl_idx  (sctl_mshr_idx_s8),
       .mshr_free_any       (mshr_free_any),
       .mshr_free_idx       (mshr_free_idx),
