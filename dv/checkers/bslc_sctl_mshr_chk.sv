@@ -38,7 +38,7 @@ module bslc_sctl_mshr_chk #(
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !valid[alloc_idx])
-  else $error("%m: allocation of busy MSHR %0d", alloc_idx);
+  else $error("%m: allocation of busy MSHR %0d", $sampled(alloc_idx));
 
 endmodule
 

@@ -304,13 +304,14 @@ module tb_sctl_reloc_harness #(
   int alloc_percent = 95;
   int write_percent = 40;
   bit traffic_on = 1'b0;
+  int send_budget = -1;  // requests still to send, no limit when negative
 
   always @(posedge clk) begin
     xsl_req_valid <= 1'b0;
     if (rst_n && blk_init_done) begin
       credits = credits + int'(sl_req_credit);
-      if (traffic_on && credits > 0 && free_keys.size() > 0 && pool.size() > 0 &&
-          $urandom_range(99) < send_percent) begin
+      if (traffic_on && send_budget != 0 && credits > 0 && free_keys.size() > 0 &&
+          pool.size() > 0 && $urandom_range(99) < send_percent) begin
         automatic req_t r;
         automatic int s = -1;
         automatic int key;
@@ -336,6 +337,7 @@ module tb_sctl_reloc_harness #(
           outstanding[key] = r;
           credits--;
           sent++;
+          if (send_budget > 0) send_budget--;
           xsl_req_valid <= 1'b1;
           xsl_req <= {r.tag, 7'(key & 127), 2'(key >> 7), r.part, r.alloc, 2'(r.write)};
           xsl_wfull <= r.full;
@@ -396,6 +398,7 @@ module tb_sctl_reloc_harness #(
   bit         wbt_issued     [WBTS];
   int         wbt_waiting    [$];
   int         pop_percent = 70;
+  bit         fills_held = 1'b0;
 
   // TAG BIT FLIPS
   // With +flips=N one stored bit of a random tag word is flipped every N
@@ -424,6 +427,7 @@ module tb_sctl_reloc_harness #(
   int captures = 0;
   int failed_moves = 0;
   int victims = 0;
+  int last_mshr_behind = 0;
 
   always @(posedge clk) begin
     sdat_dop_credit <= 1'b0;
@@ -436,6 +440,12 @@ module tb_sctl_reloc_harness #(
       if (dut.sctl_retry_push_s8 && dut.sctl_hold_kind_s8 == 3'd6) row_holds++;
       if (dut.sctl_cap_commit_s8) captures++;
       if (dut.sctl_move_fail_s8) failed_moves++;
+      // A miss at S7 takes the one free MSHR while a pass or relocation op
+      // that took no MSHR credit sits at S8 with that MSHR as its pick.
+      if (dut.sctl_v_s8 && !dut.u_decide.dc_held_mshr_q && dut.sctl_v_s7 &&
+          dut.u_decide.lk_commit && dut.u_decide.lk_mshr_alloc &&
+          $countones(~dut.mshr_valid) == 1 && !dut.mshr_valid[dut.sctl_mshr_idx_s8])
+        last_mshr_behind++;
       if (ev_ecc_valid && (ev_ecc_uncorr || flip_period == 0))
         fail("tag ECC event that no injected error explains");
       ecc_events += int'(ev_ecc_valid);
@@ -569,7 +579,7 @@ module tb_sctl_reloc_harness #(
 
       // One fill.
       for (int i = 0; i < fetches.size(); i++) begin
-        if (fetches[i].t_ready <= cycle && dop_deq >= fetches[i].seq) begin
+        if (!fills_held && fetches[i].t_ready <= cycle && dop_deq >= fetches[i].seq) begin
           automatic fetch_t f = fetches[i];
           automatic line_t v = mem_of(f.tag);
           if (f.merge) v = merge(v, mshr_wdata[f.mshr], mshr_wmask[f.mshr]);
@@ -802,9 +812,60 @@ module tb_sctl_reloc_harness #(
     residency_walk("after two transitions back to back");
   endtask
 
+  // MSHR SATURATION
+  // Fills are held while non-allocating read misses of lines never cached
+  // take all MSHRs but one. The last miss is sent while a row's destination
+  // passes run ahead of demand, so it enters the pipeline right behind the
+  // last pass, which took no MSHR credit.
+  task automatic saturate_rounds(int rounds);
+    logic [31:0] saved_pool[$] = pool;
+    int start;
+    int n;
+    cfg_reloc_period = 16'd1;
+    for (int round = 0; round < rounds; round++) begin
+      start = transitions;
+      pool.delete();
+      for (int i = 0; i < 4 * MSHRS; i++)
+        pool.push_back(32'h4000_0000 | (32'(round) << 16) | 32'(i));
+      alloc_percent = 0;
+      write_percent = 0;
+      start_transition({$urandom, $urandom, $urandom, $urandom});
+      fills_held  = 1'b1;
+      send_budget = MSHRS - 1;
+      traffic_on  = 1'b1;
+      n = 0;
+      while ($countones(dut.mshr_valid) != MSHRS - 1 && n < 5000) begin
+        @(posedge clk);
+        n++;
+      end
+      while (!(dut.reloc_req && !dut.reloc_capture && $countones(dut.u_reloc.trk_pend_q) > 2) &&
+             n < 5000) begin
+        @(posedge clk);
+        n++;
+      end
+      repeat ($urandom_range(2)) @(posedge clk);
+      send_budget = 1;
+      while (dut.mshr_valid != {MSHRS{1'b1}} && n < 5000) begin
+        @(posedge clk);
+        n++;
+      end
+      if (n >= 5000) fail($sformatf("round %0d: held misses did not take every MSHR", round));
+      repeat (20) @(posedge clk);
+      fills_held = 1'b0;
+      send_budget = -1;
+      pool = saved_pool;
+      alloc_percent = 95;
+      write_percent = 40;
+      while (transitions == start) run_for(50);
+      wait_quiet();
+    end
+    residency_walk("after the saturating rounds");
+  endtask
+
   initial begin
     int lines;
     int seed_lines;
+    int rounds;
     for (int k = 0; k < 512; k++) free_keys.push_back(k);
     for (int l = 0; l < LOCS; l++) data[l] = 'x;
     if (!$value$plusargs("lines=%d", lines)) lines = 12 * ROWS;
@@ -821,6 +882,18 @@ module tb_sctl_reloc_harness #(
     run_for(3000);
     wait_quiet();
     residency_walk("warm");
+
+    if ($value$plusargs("saturate=%d", rounds)) begin
+      saturate_rounds(rounds);
+      $display("transitions %0d, captures %0d, moves %0d, last MSHR behind a relocation op %0d",
+               transitions, captures, swap_reads, last_mshr_behind);
+      if (transitions != rounds) fail($sformatf("%0d transitions ended, expected %0d",
+                                                transitions, rounds));
+      if (last_mshr_behind == 0) fail("no miss took the last MSHR behind a relocation op");
+      if (errors == 0) $display("TEST PASSED sctl_reloc_mshr_full");
+      else $display("TEST FAILED sctl_reloc_mshr_full with %0d errors", errors);
+      $finish;
+    end
 
     // Each chunk stops short of the rows the transition owes, so one walk
     // runs with the pointer part way.
