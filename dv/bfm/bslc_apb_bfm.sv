@@ -14,6 +14,11 @@ module bslc_apb_bfm (
 );
   import bslc_tb_pkg::*;
 
+  // last transfer, for tests that check the access phase itself
+  int last_waits;              // access-phase cycles with PREADY low
+  bit [31:0] last_prdata;
+  bit last_pslverr;
+
   initial begin
     psel    = 1'b0;
     penable = 1'b0;
@@ -24,8 +29,8 @@ module bslc_apb_bfm (
     pprot   = '0;
   end
 
-  task automatic transfer(input bit write, input bit [11:0] addr, input bit [31:0] data,
-                          output bit [31:0] rdata, output bit err);
+  task automatic transfer_strb(input bit write, input bit [11:0] addr, input bit [31:0] data,
+                               input bit [3:0] strb, output bit [31:0] rdata, output bit err);
     int waited;
     @(posedge clk);
     psel    <= 1'b1;
@@ -33,7 +38,8 @@ module bslc_apb_bfm (
     pwrite  <= write;
     paddr   <= addr;
     pwdata  <= data;
-    pstrb   <= write ? 4'hF : 4'h0;
+    pstrb   <= write ? strb : 4'h0;
+    pprot   <= 3'($urandom);
     @(posedge clk);
     penable <= 1'b1;
     waited = 0;
@@ -48,13 +54,27 @@ module bslc_apb_bfm (
     end while (!pready);
     rdata = prdata;
     err   = pslverr;
+    last_waits = waited - 1;
+    last_prdata = prdata;
+    last_pslverr = pslverr;
     psel    <= 1'b0;
     penable <= 1'b0;
+  endtask
+
+  task automatic transfer(input bit write, input bit [11:0] addr, input bit [31:0] data,
+                          output bit [31:0] rdata, output bit err);
+    transfer_strb(write, addr, data, 4'hF, rdata, err);
   endtask
 
   task automatic write(input bit [11:0] addr, input bit [31:0] data, output bit err);
     bit [31:0] unused;
     transfer(1, addr, data, unused, err);
+  endtask
+
+  task automatic write_strb(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb,
+                            output bit err);
+    bit [31:0] unused;
+    transfer_strb(1, addr, data, strb, unused, err);
   endtask
 
   task automatic read(input bit [11:0] addr, output bit [31:0] data, output bit err);

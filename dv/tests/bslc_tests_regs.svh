@@ -1,7 +1,590 @@
+// REGISTER MAP
+localparam bit [11:0] REG_ID = 12'h000;
+localparam bit [11:0] REG_BUILD = 12'h004;
+localparam bit [11:0] REG_RELOC_PERIOD = 12'h010;
+localparam bit [11:0] REG_RELOC_PTR = 12'h014;
+localparam bit [11:0] REG_EPOCH_COUNT = 12'h018;
+localparam bit [11:0] REG_LOSS = 12'h01C;
+localparam bit [11:0] REG_MNT_CTRL = 12'h030;
+localparam bit [11:0] REG_MNT_STATUS = 12'h034;
+localparam bit [11:0] REG_PART_WEIGHT = 12'h100;
+localparam bit [11:0] REG_PART_CAP = 12'h140;
+localparam bit [11:0] REG_PART_HIT = 12'h200;
+localparam bit [11:0] REG_PART_MISS = 12'h204;
+localparam bit [11:0] REG_PART_OCC = 12'h208;
+localparam int IRQ_MNT_DONE = 2;
+localparam int IRQ_POISON_OVF = 3;
+localparam int IRQ_EPOCH_DONE = 6;
+localparam bit [31:0] IRQ_ALL = 32'h7F;
+
+localparam int ACC_RO = 0;
+localparam int ACC_RW = 1;
+localparam int ACC_W1C = 2;
+localparam int ACC_WC = 3;
+
+typedef struct {
+  bit [11:0] offset;
+  string name;
+  int access;
+  bit [31:0] reset;
+  bit [31:0] bits;            // bits that exist, every other bit is reserved
+} reg_spec_t;
+
+reg_spec_t reg_map [$];
+
+function automatic void reg_add(bit [11:0] offset, string name, int access, bit [31:0] reset,
+                                bit [31:0] bits);
+  reg_spec_t r;
+  r.offset = offset;
+  r.name = name;
+  r.access = access;
+  r.reset = reset;
+  r.bits = bits;
+  reg_map.push_back(r);
+endfunction
+
+// BUILD and STATUS take the values of the first phase after reset release,
+// before the first key
+function automatic void reg_map_build();
+  bit [31:0] build;
+  build = {8'd32, 8'(WBTS), 8'(MSHRS), 4'($clog2(ROWS)), 3'd0, 1'b0};
+  reg_map.delete();
+  reg_add(REG_ID, "ID", ACC_RO, 32'h42534C43, 32'hFFFF_FFFF);
+  reg_add(REG_BUILD, "BUILD", ACC_RO, build, 32'hFFFF_FFF1);
+  reg_add(REG_CTRL, "CTRL", ACC_RW, 32'h0, 32'h1);
+  reg_add(REG_STATUS, "STATUS", ACC_RO, 32'h10, 32'h1F);
+  reg_add(REG_RELOC_PERIOD, "RELOC_PERIOD", ACC_RW, 32'd64, 32'hFFFF);
+  reg_add(REG_RELOC_PTR, "RELOC_PTR", ACC_RO, 32'h0, 32'h7FF);
+  reg_add(REG_EPOCH_COUNT, "EPOCH_COUNT", ACC_RO, 32'h0, 32'hFFFF_FFFF);
+  reg_add(REG_LOSS, "LOSS", ACC_W1C, 32'h0, 32'hF);
+  reg_add(REG_IRQ_STATUS, "IRQ_STATUS", ACC_W1C, 32'h0, IRQ_ALL);
+  reg_add(REG_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 32'h0, IRQ_ALL);
+  reg_add(REG_MNT_CTRL, "MNT_CTRL", ACC_RW, 32'h0, 32'hF1E);
+  reg_add(REG_MNT_STATUS, "MNT_STATUS", ACC_RO, 32'h0, 32'hFF);
+  reg_add(12'h038, "MNT_LO_L", ACC_RW, 32'h0, 32'hFFFF_FFC0);
+  reg_add(12'h03C, "MNT_LO_H", ACC_RW, 32'h0, 32'hFF);
+  reg_add(12'h040, "MNT_HI_L", ACC_RW, 32'h0, 32'hFFFF_FFC0);
+  reg_add(12'h044, "MNT_HI_H", ACC_RW, 32'h0, 32'hFF);
+  reg_add(REG_ECC_CORR, "ECC_CORR", ACC_RO, 32'h0, 32'hFFFF_FFFF);
+  reg_add(REG_ECC_UNCORR, "ECC_UNCORR", ACC_RO, 32'h0, 32'hFFFF_FFFF);
+  reg_add(REG_ECC_INFO, "ECC_INFO", ACC_WC, 32'h0, 32'hFFFF);
+  reg_add(REG_ECC_LOC, "ECC_LOC", ACC_RO, 32'h0, 32'h7FFF);
+  reg_add(REG_ECC_ADDR_L, "ECC_ADDR_L", ACC_RO, 32'h0, 32'hFFFF_FFC0);
+  reg_add(REG_ECC_ADDR_H, "ECC_ADDR_H", ACC_RO, 32'h0, 32'hFF);
+  for (int p = 0; p < 16; p++) begin
+    reg_add(REG_PART_WEIGHT + 12'(4 * p), $sformatf("PART_WEIGHT[%0d]", p), ACC_RW, 32'd1, 32'hFF);
+    reg_add(REG_PART_CAP + 12'(4 * p), $sformatf("PART_CAP[%0d]", p), ACC_RW, 32'h10000,
+            32'h1FFFF);
+    reg_add(REG_PART_HIT + 12'(16 * p), $sformatf("PART_HIT[%0d]", p), ACC_RO, 32'h0,
+            32'hFFFF_FFFF);
+    reg_add(REG_PART_MISS + 12'(16 * p), $sformatf("PART_MISS[%0d]", p), ACC_RO, 32'h0,
+            32'hFFFF_FFFF);
+    reg_add(REG_PART_OCC + 12'(16 * p), $sformatf("PART_OCC[%0d]", p), ACC_RO, 32'h0, 32'h1FFFF);
+  end
+endfunction
+
+function automatic int reg_find(bit [11:0] offset);
+  foreach (reg_map[i]) if (reg_map[i].offset == offset) return i;
+  return -1;
+endfunction
+
+// PORT MONITOR
+// Every sample is the value of the cycle that ends at the clock edge, and
+// mon_cycle numbers those cycles. An APB write takes effect at the edge that
+// ends its access phase, and a hardware event at the edge that ends the cycle
+// it happens in, so both are named by that cycle.
+typedef struct {
+  longint unsigned t;          // access phase
+  bit write;
+  bit [11:0] addr;
+  bit [31:0] wdata;
+  bit [3:0] strb;
+} apb_access_t;
+
+longint unsigned mon_cycle;
+longint unsigned mon_base;
+bit mon_irq [$];               // irq of cycles mon_base, mon_base + 1, ...
+apb_access_t mon_apb [$];
+longint unsigned mon_ar [PORTS][$];
+longint unsigned mon_r [PORTS][$];   // first R beat of each burst
+longint unsigned mon_dn_b [$];       // downstream B with an error code
+bit [7:0] mon_dn_bid [$];
+bit mon_r_open [PORTS];
+bit apb_strict;
+bit mon_rst_n;
+longint unsigned mon_release;
+int pready_late;
+
+always @(posedge clk) begin
+  mon_cycle++;
+  mon_irq.push_back(irq);
+  if (apb_psel && apb_penable && apb_pready) begin
+    apb_access_t a;
+    a.t = mon_cycle;
+    a.write = apb_pwrite;
+    a.addr = apb_paddr;
+    a.wdata = apb_pwdata;
+    a.strb = apb_pstrb;
+    mon_apb.push_back(a);
+  end
+  for (int p = 0; p < PORTS; p++) begin
+    if (s_axi_arvalid[p] && s_axi_arready[p]) mon_ar[p].push_back(mon_cycle);
+    if (s_axi_rvalid[p] && s_axi_rready[p]) begin
+      if (!mon_r_open[p]) mon_r[p].push_back(mon_cycle);
+      mon_r_open[p] = !s_axi_rlast[p];
+    end
+  end
+  for (int m = 0; m < SLICES; m++)
+    if (m_axi_bvalid[m] && m_axi_bready[m] && m_axi_bresp[2*m+:2] != OKAY) begin
+      mon_dn_b.push_back(mon_cycle);
+      mon_dn_bid.push_back(m_axi_bid[8*m+:8]);
+    end
+
+  // APB rules of the port table, in the tests of this file
+  if (apb_strict) begin
+    if (!rst_n && !mon_rst_n && apb_pready) fail("PREADY high in reset");
+    if (!rst_n && !mon_rst_n && apb_pslverr) fail("PSLVERR high in reset");
+    if (apb_psel && apb_penable && !apb_pready && rst_n && mon_cycle > mon_release + 3)
+      fail($sformatf("APB wait state in the access phase of %03x", apb_paddr));
+    if (apb_psel && apb_penable && apb_pready && (apb_pwrite || apb_pslverr) && apb_prdata != 0)
+      fail($sformatf("PRDATA %08x on a %s of %03x, must be zero", apb_prdata,
+                     apb_pslverr ? "refused access" : "write", apb_paddr));
+  end
+  mon_rst_n = rst_n;
+end
+
+always @(posedge rst_n) mon_release = mon_cycle;
+
+function automatic void mon_clear();
+  mon_base = mon_cycle + 1;
+  mon_irq.delete();
+  mon_apb.delete();
+  mon_dn_b.delete();
+  mon_dn_bid.delete();
+  for (int p = 0; p < PORTS; p++) begin
+    mon_ar[p].delete();
+    mon_r[p].delete();
+  end
+endfunction
+
+// irq in cycle t, -1 before the monitor was cleared
+function automatic int irq_at(longint unsigned t);
+  if (t < mon_base || t - mon_base >= mon_irq.size()) return -1;
+  return int'(mon_irq[t-mon_base]);
+endfunction
+
+// first cycle at or after t with irq at the given level, 0 if none
+function automatic longint unsigned irq_first(longint unsigned t, bit level);
+  for (longint unsigned c = (t < mon_base ? mon_base : t); c - mon_base < mon_irq.size(); c++)
+    if (mon_irq[c-mon_base] == level) return c;
+  return 0;
+endfunction
+
+// last APB write to offset, 0 if none
+function automatic longint unsigned apb_write_cycle(bit [11:0] addr);
+  for (int i = mon_apb.size() - 1; i >= 0; i--)
+    if (mon_apb[i].write && mon_apb[i].addr == addr) return mon_apb[i].t;
+  return 0;
+endfunction
+
+// REGISTER ACCESS WITH THE PORT RULES
+task automatic reg_rd(bit [11:0] addr, output bit [31:0] data, input bit want_err = 0);
+  bit err;
+  u_apb.read(addr, data, err);
+  if (u_apb.last_waits != 0)
+    fail($sformatf("APB read of %03x took %0d wait states", addr, u_apb.last_waits));
+  if (err != want_err)
+    fail($sformatf("APB read of %03x: PSLVERR %0d, expected %0d", addr, err, want_err));
+  if (err && data != 0) fail($sformatf("refused read of %03x returned %08x", addr, data));
+endtask
+
+task automatic reg_wr(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF,
+                      bit want_err = 0);
+  bit err;
+  u_apb.write_strb(addr, data, strb, err);
+  if (u_apb.last_waits != 0)
+    fail($sformatf("APB write of %03x took %0d wait states", addr, u_apb.last_waits));
+  if (err != want_err)
+    fail($sformatf("APB write of %03x: PSLVERR %0d, expected %0d", addr, err, want_err));
+  if (u_apb.last_prdata != 0)
+    fail($sformatf("APB write of %03x returned PRDATA %08x", addr, u_apb.last_prdata));
+endtask
+
+task automatic reg_expect(bit [11:0] addr, bit [31:0] want, string what, bit [31:0] mask = '1);
+  bit [31:0] v;
+  reg_rd(addr, v);
+  if ((v & mask) != (want & mask))
+    fail($sformatf("%s: %03x reads %08x, expected %08x under mask %08x", what, addr, v, want,
+                   mask));
+endtask
+
+function automatic bit [31:0] strb_mask(bit [3:0] strb);
+  bit [31:0] m;
+  for (int b = 0; b < 4; b++) m[8*b+:8] = {8{strb[b]}};
+  return m;
+endfunction
+
+// reset with the key held back, so that the registers can be read before
+// initialization
+task automatic reset_block(int key_delay);
+  rst_n = 1'b0;
+  keys_taken.delete();
+  u_key.offer.delete();
+  u_key.offer.push_back(test_key);
+  u_key.delay_cycles = key_delay;
+  wait_cycles(10);
+  @(negedge clk);
+  rst_n = 1'b1;
+
+  // PREADY follows the reset synchronizer. Reset rises in the middle of
+  // cycle 1, so the two cycles of the synchronizer end with cycle 2 or 3.
+  for (int c = 1; c <= 4; c++) begin
+    @(posedge clk);
+    if (c <= 2 && apb_pready) fail($sformatf("PREADY high %0d cycles after reset release", c));
+    if (c == 4 && !apb_pready) fail($sformatf("PREADY low %0d cycles after reset release", c));
+  end
+endtask
+
+// every register against its reset value, STATUS as given
+task automatic check_reset_values(string what, bit [31:0] status);
+  foreach (reg_map[i]) begin
+    bit [31:0] v;
+    bit [31:0] want;
+    want = reg_map[i].offset == REG_STATUS ? status : reg_map[i].reset;
+    reg_rd(reg_map[i].offset, v);
+    if (v != want)
+      fail($sformatf("%s: %s reads %08x, reset value %08x", what, reg_map[i].name, v, want));
+  end
+endtask
+
+// every RW register written with the pattern and read back under its bits
+task automatic check_rw_all(bit [31:0] pattern);
+  foreach (reg_map[i]) begin
+    bit [31:0] v;
+    bit [31:0] want;
+    if (reg_map[i].access != ACC_RW) continue;
+    // a start bit would start an operation
+    want = pattern & reg_map[i].bits;
+    reg_wr(reg_map[i].offset, reg_map[i].offset == REG_MNT_CTRL ? pattern & ~32'h1 : pattern);
+    reg_rd(reg_map[i].offset, v);
+    if (v != want)
+      fail($sformatf("%s written %08x reads %08x, expected %08x", reg_map[i].name, pattern, v,
+                     want));
+  end
+endtask
+
+task automatic restore_rw_resets();
+  foreach (reg_map[i])
+    if (reg_map[i].access == ACC_RW) reg_wr(reg_map[i].offset, reg_map[i].reset);
+endtask
+
+// ARRAY ERRORS
+// position of bit k (0 to 71) of code word w of a data beat
+function automatic int data_pos(int word, int k);
+  return k < 64 ? 64 * word + k : COL_CHECK_LSB + 8 * word + (k - 64);
+endfunction
+
+function automatic bit [287:0] data_mask(int word, int k0, int k1 = -1);
+  bit [287:0] m;
+  m = 288'(1) << data_pos(word, k0);
+  if (k1 >= 0) m |= 288'(1) << data_pos(word, k1);
+  return m;
+endfunction
+
+function automatic bit [287:0] tag_mask(int k0, int k1 = -1);
+  bit [287:0] m;
+  m = 288'(1) << k0;
+  if (k1 >= 0) m |= 288'(1) << k1;
+  return m;
+endfunction
+
+function automatic int entry_of(where_t w);
+  return w.bank * ROWS + w.row;
+endfunction
+
+typedef struct {
+  bit [31:0] corr;
+  bit [31:0] uncorr;
+  bit [31:0] info;
+  bit [31:0] loc;
+  bit [31:0] addr_l;
+  bit [31:0] addr_h;
+} ecc_log_t;
+
+task automatic ecc_read(output ecc_log_t e);
+  reg_rd(REG_ECC_CORR, e.corr);
+  reg_rd(REG_ECC_UNCORR, e.uncorr);
+  reg_rd(REG_ECC_INFO, e.info);
+  reg_rd(REG_ECC_LOC, e.loc);
+  reg_rd(REG_ECC_ADDR_L, e.addr_l);
+  reg_rd(REG_ECC_ADDR_H, e.addr_h);
+endtask
+
+function automatic string ecc_str(ecc_log_t e);
+  return $sformatf("CORR %0d UNCORR %0d INFO %08x LOC %08x ADDR %02x_%08x", e.corr, e.uncorr,
+                   e.info, e.loc, e.addr_h, e.addr_l);
+endfunction
+
+// the captured error, fields as the ECC_INFO and ECC_LOC tables give them
+task automatic ecc_expect_capture(string what, ecc_log_t e, bit uncorr, int array, int slice,
+                                  bit [14:0] loc, bit line_known, la_t la, bit overflow);
+  if (!e.info[0] || e.info[1] != uncorr || e.info[3:2] != 2'(array) || e.info[5:4] != 2'(slice) ||
+      e.info[6] != line_known || e.info[7] != overflow)
+    fail($sformatf("%s: %s, expected VALID, UNCORR %0d, ARRAY %0d, SLICE %0d, LINE_VALID %0d, OVERFLOW %0d",
+                   what, ecc_str(e), uncorr, array, slice, line_known, overflow));
+  if (e.info[31:16] != 0) fail($sformatf("%s: ECC_INFO reserved bits set, %08x", what, e.info));
+  if (array == 0 && e.info[15]) fail($sformatf("%s: tag syndrome uses bit 15, %08x", what, e.info));
+  if (e.loc != 32'(loc)) fail($sformatf("%s: ECC_LOC %08x, expected %04x", what, e.loc, loc));
+  if (line_known && {e.addr_h, e.addr_l} != {24'h0, pa_of(la)})
+    fail($sformatf("%s: ECC_ADDR %02x_%08x, expected %010x", what, e.addr_h, e.addr_l, pa_of(la)));
+  if (!line_known && (e.addr_h != 0 || e.addr_l != 0))
+    fail($sformatf("%s: ECC_ADDR %02x_%08x without LINE_VALID", what, e.addr_h, e.addr_l));
+endtask
+
+task automatic ecc_expect_counts(string what, ecc_log_t e, int corr, int uncorr);
+  if (e.corr != 32'(corr) || e.uncorr != 32'(uncorr))
+    fail($sformatf("%s: %s, expected ECC_CORR %0d and ECC_UNCORR %0d", what, ecc_str(e), corr,
+                   uncorr));
+endtask
+
+function automatic bit [14:0] tag_loc(where_t w);
+  return {5'(w.bank), 10'(w.row)};
+endfunction
+
+function automatic bit [14:0] data_loc(where_t w, int beat);
+  return {1'(beat), 14'(entry_of(w))};
+endfunction
+
+task automatic ecc_clear_all();
+  reg_wr(REG_ECC_INFO, 32'h0);
+  reg_wr(REG_IRQ_STATUS, IRQ_ALL);
+  reg_wr(REG_LOSS, 32'hF);
+endtask
+
+// a resident line of the given slice, dirty or clean
+task automatic fresh_line(int slice, bit dirty, output la_t la, output where_t w,
+                          input bit [3:0] user = 0);
+  la = rand_la(slice);
+  if (dirty) void'(wr(slice, 8'h20, pa_of(la), 1, 5, INCR, CACHE_WBACK, user));
+  else void'(rd(slice, 8'h20, pa_of(la), 1, 5, INCR, CACHE_WBACK, user));
+  wait_idle();
+  locate(la, w);
+endtask
+
+// lines of one slice never overlap in their data entries, so the tests may
+// flip words of different lines at once
+task automatic flip_data(la_t la, where_t w, int beat, bit [287:0] mask);
+  flip_bits(slice_of(la), 1 + beat, entry_of(w), mask);
+endtask
+
+task automatic flip_tag(la_t la, where_t w, bit [287:0] mask);
+  flip_bits(slice_of(la), 0, entry_of(w), mask);
+endtask
+
+// COUNTERS AGAINST THE REFERENCE MODEL
+// Every cacheable line request of a transaction accepted since the last reset
+// release is counted once in its partition, and the first request for a line
+// since reset cannot hit.
+int model_reqs [16];
+int model_lines [16];
+
+function automatic void line_requests(int s, ref la_t lines[$]);
+  la_t prev;
+  lines.delete();
+  for (int beat = 0; beat <= int'(txn[s].len); beat++) begin
+    la_t la;
+    la = la_t'(beat_addr(txn[s].addr, txn[s].size, txn[s].len, txn[s].burst, beat) >> 6);
+    if (beat == 0 || la != prev) lines.push_back(la);
+    prev = la;
+  end
+endfunction
+
+function automatic void model_counts();
+  bit [15:0] parts [la_t];
+  foreach (model_reqs[p]) begin
+    model_reqs[p] = 0;
+    model_lines[p] = 0;
+  end
+  foreach (txn[s]) begin
+    la_t lines[$];
+    if (!txn[s].accepted || !txn[s].done || txn[s].t_addr <= release_cycle) continue;
+    if (!cacheable(txn[s].cache)) continue;
+    line_requests(s, lines);
+    foreach (lines[i]) begin
+      model_reqs[txn[s].user]++;
+      if (!parts.exists(lines[i])) parts[lines[i]] = 0;
+      parts[lines[i]][txn[s].user] = 1'b1;
+    end
+  end
+  foreach (parts[la]) for (int p = 0; p < 16; p++) if (parts[la] == 16'(1 << p)) model_lines[p]++;
+endfunction
+
+// end of every top-level test, once the block is idle; occupancy is compared
+// by the residency walk
+task automatic check_counters();
+  int lines_all;
+  model_counts();
+  for (int p = 0; p < 16; p++) begin
+    bit [31:0] h;
+    bit [31:0] m;
+    apb_rd(REG_PART_HIT + 12'(16 * p), h);
+    apb_rd(REG_PART_MISS + 12'(16 * p), m);
+    if (h + m != 32'(model_reqs[p]))
+      fail($sformatf("partition %0d counts %0d hits and %0d misses, the model has %0d line requests",
+                     p, h, m, model_reqs[p]));
+    if (m < 32'(model_lines[p]))
+      fail($sformatf("partition %0d counts %0d misses, %0d lines were requested by it alone", p, m,
+                     model_lines[p]));
+  end
+endtask
+
+// TESTS
+
+// REGISTER MAP, ACCESS TYPES AND THE APB RULES
+task automatic t_regs_map();
+  bit [31:0] v;
+  bit [31:0] status_idle;
+  ecc_log_t e;
+  la_t x;
+  where_t w;
+  apb_strict = 1;
+  reg_map_build();
+  reset_block(600);
+
+  // reset values before the first key, then after initialization
+  check_reset_values("before the key", 32'h10);
+  wait_init();
+  check_reset_values("after initialization", 32'h01);
+
+  // RW registers keep exactly their bits
+  check_rw_all(32'hFFFF_FFFF);
+  check_rw_all(32'hA5A5_5A5A);
+  check_rw_all(32'h0);
+  restore_rw_resets();
+
+  // byte strobes
+  reg_wr(REG_RELOC_PERIOD, 32'h0000_1234);
+  reg_wr(REG_RELOC_PERIOD, 32'h0000_FF56, 4'b0001);
+  reg_expect(REG_RELOC_PERIOD, 32'h1256, "strobe of byte 0");
+  reg_wr(REG_RELOC_PERIOD, 32'h0000_AB00, 4'b0010);
+  reg_expect(REG_RELOC_PERIOD, 32'hAB56, "strobe of byte 1");
+  reg_wr(REG_RELOC_PERIOD, 32'hFFFF_0000, 4'b1100);
+  reg_expect(REG_RELOC_PERIOD, 32'hAB56, "strobes of reserved bytes");
+  reg_wr(REG_RELOC_PERIOD, 32'h0, 4'b0000);
+  reg_expect(REG_RELOC_PERIOD, 32'hAB56, "write without strobes");
+  reg_wr(REG_PART_CAP + 12'd8, 32'h0001_2345, 4'b0100);
+  reg_expect(REG_PART_CAP + 12'd8, 32'h0001_0000, "PART_CAP[2] bit 16 by strobe 2");
+  reg_wr(REG_PART_CAP + 12'd8, 32'h0000_2345, 4'b0011);
+  reg_expect(REG_PART_CAP + 12'd8, 32'h0001_2345, "PART_CAP[2] low bytes by strobes 0 and 1");
+  reg_wr(12'h038, 32'h1234_5678, 4'b1000);
+  reg_expect(12'h038, 32'h1200_0000, "MNT_LO_L byte 3");
+  restore_rw_resets();
+
+  // some counts and an error in the log, so that refused writes have something to change
+  fresh_line(1, 1, x, w, 4'd2);
+  void'(rd(2, 1, pa_of(x), 1, 5, INCR, CACHE_WBACK, 4'd2));
+  wait_idle();
+  flip_data(x, w, 0, data_mask(1, 9));
+  void'(rd(3, 1, pa_of(x), 1, 5, INCR, CACHE_WBACK, 4'd2));
+  wait_idle();
+  reg_wr(REG_RELOC_PERIOD, 32'h0000_0777);
+  reg_wr(REG_IRQ_ENABLE, 32'h0000_0055);
+  reg_wr(REG_PART_WEIGHT + 12'd20, 32'h0000_0009);
+  reg_map[reg_find(REG_RELOC_PERIOD)].reset = 32'h777;
+  reg_map[reg_find(REG_IRQ_ENABLE)].reset = 32'h55;
+  reg_map[reg_find(REG_PART_WEIGHT + 12'd20)].reset = 32'h9;
+
+  // writes to read-only registers are refused and change nothing
+  begin
+    bit [31:0] earlier [$];
+    foreach (reg_map[i]) begin
+      reg_rd(reg_map[i].offset, v);
+      earlier.push_back(v);
+    end
+    foreach (reg_map[i]) begin
+      if (reg_map[i].access != ACC_RO) continue;
+      reg_wr(reg_map[i].offset, 32'hFFFF_FFFF, 4'hF, 1);
+      reg_wr(reg_map[i].offset, 32'h0, 4'hF, 1);
+      reg_wr(reg_map[i].offset, $urandom, 4'($urandom), 1);
+    end
+    foreach (reg_map[i]) begin
+      reg_rd(reg_map[i].offset, v);
+      if (v != earlier[i])
+        fail($sformatf("%s changed from %08x to %08x by refused writes", reg_map[i].name,
+                       earlier[i], v));
+    end
+
+    // unmapped offsets, every word of the port and the unaligned bytes of
+    // the mapped ones
+    for (int a = 0; a < 4096; a += 4) begin
+      if (reg_find(12'(a)) >= 0) begin
+        for (int k = 1; k < 4; k++) begin
+          reg_rd(12'(a + k), v, 1);
+          reg_wr(12'(a + k), 32'hFFFF_FFFF, 4'hF, 1);
+        end
+        continue;
+      end
+      reg_rd(12'(a), v, 1);
+      reg_wr(12'(a), 32'hFFFF_FFFF, 4'hF, 1);
+      reg_wr(12'(a), 32'h0, 4'hF, 1);
+    end
+    foreach (reg_map[i]) begin
+      reg_rd(reg_map[i].offset, v);
+      if (v != earlier[i])
+        fail($sformatf("%s changed from %08x to %08x by accesses to unmapped offsets",
+                       reg_map[i].name, earlier[i], v));
+    end
+  end
+
+  // W1C: zeros and unstrobed ones leave the bits, ones clear them
+  reg_rd(REG_IRQ_STATUS, v);
+  if (v != (32'h1 << IRQ_ECC_CORR))
+    fail($sformatf("IRQ_STATUS %08x after one corrected error, expected %08x", v,
+                   32'h1 << IRQ_ECC_CORR));
+  reg_wr(REG_IRQ_STATUS, 32'h0);
+  reg_wr(REG_IRQ_STATUS, ~(32'h1 << IRQ_ECC_CORR));
+  reg_wr(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b1110);
+  reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_ECC_CORR, "W1C with zeros or without strobe 0");
+  reg_wr(REG_IRQ_STATUS, 32'h1 << IRQ_ECC_CORR, 4'b0001);
+  reg_expect(REG_IRQ_STATUS, 32'h0, "W1C of ECC_CORR");
+
+  // WC: any write clears the capture and both counts
+  ecc_read(e);
+  ecc_expect_counts("before the clear", e, 1, 0);
+  ecc_expect_capture("before the clear", e, 0, 1, 1, data_loc(w, 0), 1, x, 0);
+  reg_wr(REG_ECC_INFO, 32'h0000_0000);
+  ecc_read(e);
+  if (e.corr != 0 || e.uncorr != 0 || e.info != 0 || e.loc != 0 || e.addr_l != 0 || e.addr_h != 0)
+    fail($sformatf("ECC log after a write of 0 to ECC_INFO: %s", ecc_str(e)));
+
+  // refused maintenance starts
+  reg_wr(REG_MNT_CTRL, 32'h0000_0001);
+  reg_expect(REG_MNT_STATUS, 32'h4, "start with OP 0");
+  reg_expect(REG_MNT_CTRL, 32'h0, "MNT_CTRL.START reads 0");
+  reg_wr(REG_MNT_CTRL, 32'h0000_001B);
+  reg_expect(REG_MNT_STATUS, 32'h4, "start with SCOPE 3");
+  reg_expect(REG_MNT_CTRL, 32'h0, "MNT_CTRL.START after a refused start", 32'h1);
+  reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after refused starts");
+
+  // every register takes its reset value in reset
+  check_rw_all(32'h5A5A_A5A5);
+  reg_wr(REG_CTRL, 32'h1);
+  reg_map_build();
+  model_reset();
+  reset_block(600);
+  check_reset_values("after a second reset", 32'h10);
+  wait_init();
+  status_idle = 32'h01;
+  reg_expect(REG_STATUS, status_idle, "STATUS after initialization");
+  apb_strict = 0;
+  finish_test("regs_map");
+endtask
+
 // DISPATCH
 task automatic run_test_regs(string name, output bit found);
   found = 1;
   case (name)
+    "regs_map": t_regs_map();
     default: found = 0;
   endcase
 endtask
