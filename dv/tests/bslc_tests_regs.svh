@@ -196,6 +196,8 @@ task automatic reg_rd(bit [11:0] addr, output bit [31:0] data, input bit want_er
   if (err != want_err)
     fail($sformatf("APB read of %03x: PSLVERR %0d, expected %0d", addr, err, want_err));
   if (err && data != 0) fail($sformatf("refused read of %03x returned %08x", addr, data));
+  // let the monitor log the access phase before the caller looks for it
+  #1;
 endtask
 
 task automatic reg_wr(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF,
@@ -208,6 +210,7 @@ task automatic reg_wr(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF,
     fail($sformatf("APB write of %03x: PSLVERR %0d, expected %0d", addr, err, want_err));
   if (u_apb.last_prdata != 0)
     fail($sformatf("APB write of %03x returned PRDATA %08x", addr, u_apb.last_prdata));
+  #1;
 endtask
 
 task automatic reg_expect(bit [11:0] addr, bit [31:0] want, string what, bit [31:0] mask = '1);
@@ -580,11 +583,265 @@ task automatic t_regs_map();
   finish_test("regs_map");
 endtask
 
+// EVENTS THAT SET INTERRUPT CAUSES
+// The write-out after a failed fill can leave a gap with nothing open, so
+// the tests wait for the failing B of the line itself.
+int dn_error_b [la_t];
+la_t dn_b_line [SLICES][bit [7:0]];
+
+always @(posedge clk)
+  for (int m = 0; m < SLICES; m++)
+    if (m_axi_bvalid[m] && m_axi_bready[m] && m_axi_bresp[2*m+:2] != OKAY)
+      dn_error_b[dn_b_line[m][m_axi_bid[8*m+:8]]]++;
+
+always @(posedge clk)
+  for (int m = 0; m < SLICES; m++)
+    if (m_axi_awvalid[m] && m_axi_awready[m])
+      dn_b_line[m][m_axi_awid[8*m+:8]] = la_t'(m_axi_awaddr[40*m+6+:34]);
+
+task automatic wait_dn_error(la_t la, int limit = 20000);
+  int start;
+  start = int'(cycle);
+  while (!dn_error_b.exists(la)) begin
+    @(posedge clk);
+    if (int'(cycle) - start > limit) begin
+      fail($sformatf("no failing downstream B for line %09x within %0d cycles", la, limit));
+      break;
+    end
+  end
+  dn_error_b.delete(la);
+  wait_idle();
+endtask
+
+task automatic make_ecc_corr(int slice, output la_t x);
+  where_t w;
+  fresh_line(slice, 1, x, w);
+  flip_data(x, w, 1, data_mask(2, 33));
+  expect_resp(rd(slice, 8'h21, pa_of(x), 1), OKAY);
+  wait_idle();
+endtask
+
+task automatic make_ecc_uncorr(int slice, output la_t x);
+  where_t w;
+  fresh_line(slice, 1, x, w);
+  flip_data(x, w, 0, data_mask(3, 5, 40));
+  expect_resp(rd(slice, 8'h22, pa_of(x), 1), SLVERR);
+  wait_idle();
+  // a full-line write takes the poison away again
+  expect_resp(wr(slice, 8'h22, pa_of(x), 1), OKAY);
+  wait_idle();
+endtask
+
+task automatic make_wb_err(int slice, output la_t v);
+  v = rand_la(slice);
+  void'(wr(slice, 8'h23, pa_of(v), 1));
+  wait_idle();
+  dn_wr_err[v] = SLVERR;
+  dn_wr_err_count[v] = 1;
+  evict(v);
+  wait_idle();
+  lost[v] = 1;
+endtask
+
+// partial write miss whose fill and write-out both fail
+task automatic make_fill_loss(int slice, output la_t u);
+  u = rand_la(slice);
+  dn_rd_err[u] = SLVERR;
+  dn_rd_err_count[u] = 1;
+  dn_wr_err[u] = SLVERR;
+  dn_wr_err_count[u] = 1;
+  expect_resp(wr(slice, 8'h24, pa_of(u), 0, 5, INCR, CACHE_WBACK, 0, 1), OKAY);
+  wait_dn_error(u);
+  lost[u] = 1;
+endtask
+
+// INTERRUPT CHECKS
+// The cause has been raised with IRQ_ENABLE at 0 since the last mon_clear.
+// irq must have stayed low, and it must then follow IRQ_STATUS & IRQ_ENABLE
+// one cycle behind the registers.
+int irq_latency = 2;
+
+task automatic irq_check_edge(string what, longint unsigned a, bit level_before, bit level_after);
+  if (irq_at(a + irq_latency - 1) != int'(level_before) || irq_at(a + irq_latency) != int'(level_after) ||
+      irq_at(a + irq_latency + 1) != int'(level_after))
+    fail($sformatf("%s: irq %0d %0d %0d in the three cycles from %0d after the write in cycle %0d, expected %0d %0d %0d",
+                   what, irq_at(a + irq_latency - 1), irq_at(a + irq_latency),
+                   irq_at(a + irq_latency + 1), irq_latency - 1, a, level_before, level_after, level_after));
+endtask
+
+task automatic irq_check_source(string what, int bit_index, bit [31:0] status);
+  bit [31:0] v;
+  bit [31:0] own;
+  longint unsigned a;
+  own = 32'h1 << bit_index;
+  if (irq_first(mon_base, 1) != 0)
+    fail($sformatf("%s: irq rose in cycle %0d with IRQ_ENABLE 0", what, irq_first(mon_base, 1)));
+  reg_rd(REG_IRQ_STATUS, v);
+  if (v != status) fail($sformatf("%s: IRQ_STATUS %08x, expected %08x", what, v, status));
+
+  // other enables leave irq low
+  mon_clear();
+  reg_wr(REG_IRQ_ENABLE, IRQ_ALL & ~status);
+  wait_cycles(4);
+  if (irq_first(mon_base, 1) != 0) fail($sformatf("%s: irq rose with the cause masked", what));
+
+  // enable, disable, enable again
+  mon_clear();
+  reg_wr(REG_IRQ_ENABLE, own);
+  a = apb_write_cycle(REG_IRQ_ENABLE);
+  wait_cycles(4);
+  irq_check_edge({what, ", enabled"}, a, 0, 1);
+  mon_clear();
+  reg_wr(REG_IRQ_ENABLE, 32'h0);
+  a = apb_write_cycle(REG_IRQ_ENABLE);
+  wait_cycles(4);
+  irq_check_edge({what, ", disabled"}, a, 1, 0);
+  reg_wr(REG_IRQ_ENABLE, own);
+  wait_cycles(4);
+
+  // clearing the other causes keeps irq high, clearing this one drops it
+  mon_clear();
+  reg_wr(REG_IRQ_STATUS, IRQ_ALL & ~own);
+  wait_cycles(4);
+  if (irq_first(mon_base, 0) != 0)
+    fail($sformatf("%s: irq fell when other causes were cleared", what));
+  reg_expect(REG_IRQ_STATUS, own, {what, ", other causes cleared"});
+  mon_clear();
+  reg_wr(REG_IRQ_STATUS, own);
+  a = apb_write_cycle(REG_IRQ_STATUS);
+  wait_cycles(4);
+  irq_check_edge({what, ", cleared"}, a, 1, 0);
+  reg_expect(REG_IRQ_STATUS, 32'h0, {what, ", cleared"});
+endtask
+
+// irq of an enabled downstream cause rises after the failing B and not before
+task automatic irq_check_after_b(string what, bit [7:0] id);
+  longint unsigned b;
+  longint unsigned r;
+  b = 0;
+  foreach (mon_dn_b[i]) if (id == 8'hFF || mon_dn_bid[i] == id) b = mon_dn_b[i];
+  r = irq_first(mon_base, 1);
+  if (b == 0) fail($sformatf("%s: no failing downstream B seen", what));
+  else if (r == 0) fail($sformatf("%s: irq did not rise", what));
+  else if (r <= b || r > b + 16)
+    fail($sformatf("%s: irq rose in cycle %0d, the failing B came in cycle %0d", what, r, b));
+  else $display("%s: B in cycle %0d, irq high from cycle %0d", what, b, r);
+endtask
+
+// EVERY INTERRUPT CAUSE THROUGH THE PORTS
+task automatic t_regs_irq();
+  la_t x;
+  la_t lines[$];
+  bit [31:0] v;
+  apb_strict = 1;
+  start_block();
+  dn_log_en = 1;
+
+  // the first cycle in which irq follows a register write
+  begin
+    longint unsigned a;
+    make_ecc_corr(0, x);
+    mon_clear();
+    reg_wr(REG_IRQ_ENABLE, 32'h1 << IRQ_ECC_CORR);
+    a = apb_write_cycle(REG_IRQ_ENABLE);
+    wait_cycles(6);
+    if (irq_first(a, 1) != a + 2)
+      fail($sformatf("irq high from cycle %0d after IRQ_ENABLE was written in cycle %0d, expected %0d",
+                     irq_first(a, 1), a, a + 2));
+    reg_wr(REG_IRQ_ENABLE, 32'h0);
+    reg_wr(REG_IRQ_STATUS, IRQ_ALL);
+  end
+
+  // corrected error
+  mon_clear();
+  make_ecc_corr(0, x);
+  irq_check_source("ECC_CORR", IRQ_ECC_CORR, 32'h1 << IRQ_ECC_CORR);
+  mon_clear();
+  make_ecc_corr(2, x);
+  if (irq_first(mon_base, 1) == 0) fail("ECC_CORR enabled: irq did not rise");
+  reg_wr(REG_IRQ_STATUS, IRQ_ALL);
+  reg_wr(REG_IRQ_ENABLE, 32'h0);
+  ecc_clear_all();
+
+  // uncorrectable error in a dirty line
+  mon_clear();
+  make_ecc_uncorr(2, x);
+  irq_check_source("ECC_UNCORR", IRQ_ECC_UNCORR, 32'h1 << IRQ_ECC_UNCORR);
+  mon_clear();
+  make_ecc_uncorr(0, x);
+  if (irq_first(mon_base, 1) == 0) fail("ECC_UNCORR enabled: irq did not rise");
+  reg_wr(REG_IRQ_STATUS, IRQ_ALL);
+  reg_wr(REG_IRQ_ENABLE, 32'h0);
+  ecc_clear_all();
+
+  // SLVERR on the B of a dirty victim writeback
+  mon_clear();
+  make_wb_err(1, x);
+  irq_check_source("WB_ERR", IRQ_WB_ERR, 32'h1 << IRQ_WB_ERR);
+  mon_clear();
+  make_wb_err(1, x);
+  irq_check_after_b("WB_ERR enabled", 8'hFF);
+  reg_wr(REG_IRQ_STATUS, IRQ_ALL);
+  reg_wr(REG_IRQ_ENABLE, 32'h0);
+
+  // a failed write-out after a failed fill
+  mon_clear();
+  make_fill_loss(3, x);
+  lines.push_back(x);
+  irq_check_source("FILL_LOSS", IRQ_FILL_LOSS, 32'h1 << IRQ_FILL_LOSS);
+  mon_clear();
+  make_fill_loss(3, x);
+  lines.push_back(x);
+  irq_check_after_b("FILL_LOSS enabled", MID_ERROUT);
+  reg_wr(REG_IRQ_STATUS, IRQ_ALL);
+  reg_wr(REG_IRQ_ENABLE, 32'h0);
+
+  // the table of slice 3 fills up with the eighth line and overflows with the
+  // ninth, which also raises the slice's lost-data flag
+  while (lines.size() < 8) begin
+    make_fill_loss(3, x);
+    lines.push_back(x);
+  end
+  reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_FILL_LOSS, "eight lines in the poisoned-line table");
+  reg_expect(REG_LOSS, 32'h0, "eight lines in the poisoned-line table");
+  reg_wr(REG_IRQ_STATUS, IRQ_ALL);
+  mon_clear();
+  make_fill_loss(3, x);
+  irq_check_source("POISON_OVF", IRQ_POISON_OVF,
+                   (32'h1 << IRQ_POISON_OVF) | (32'h1 << IRQ_FILL_LOSS) | (32'h1 << IRQ_ECC_UNCORR));
+  reg_expect(REG_LOSS, 32'h8, "after the poisoned-line table overflowed");
+  reg_wr(REG_LOSS, 32'h8);
+  reg_expect(REG_LOSS, 32'h0, "LOSS cleared");
+  reg_expect(REG_IRQ_STATUS, 32'h0, "LOSS cleared");
+  reg_wr(REG_IRQ_ENABLE, 32'h0);
+  foreach (lines[i]) expect_resp(rd(i % PORTS, 8'h25, pa_of(lines[i]), 1), SLVERR);
+  expect_resp(rd(0, 8'h26, pa_of(x), 1), OKAY);
+  wait_idle();
+
+  // maintenance is not built: every start is refused and MNT_DONE stays clear
+  mon_clear();
+  reg_wr(REG_IRQ_ENABLE, IRQ_ALL);
+  for (int op = 0; op < 4; op++)
+    for (int scope = 0; scope < 4; scope++) begin
+      reg_wr(REG_MNT_CTRL, 32'h1 | 32'(op << 1) | 32'(scope << 3));
+      wait_cycles(20);
+      reg_expect(REG_MNT_STATUS, 32'h4, $sformatf("start with OP %0d SCOPE %0d", op, scope));
+      reg_expect(REG_STATUS, 32'h0, "no maintenance runs", 32'h8);
+    end
+  wait_cycles(100);
+  reg_expect(REG_IRQ_STATUS, 32'h0, "after refused maintenance starts");
+  if (irq_first(mon_base, 1) != 0) fail("irq rose after refused maintenance starts");
+  reg_wr(REG_IRQ_ENABLE, 32'h0);
+  apb_strict = 0;
+  finish_test("regs_irq");
+endtask
+
 // DISPATCH
 task automatic run_test_regs(string name, output bit found);
   found = 1;
   case (name)
     "regs_map": t_regs_map();
+    "regs_irq": t_regs_irq();
     default: found = 0;
   endcase
 endtask
