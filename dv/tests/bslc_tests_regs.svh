@@ -361,7 +361,6 @@ endfunction
 task automatic ecc_clear_all();
   reg_wr(REG_ECC_INFO, 32'h0);
   reg_wr(REG_IRQ_STATUS, IRQ_ALL);
-  reg_wr(REG_LOSS, 32'hF);
 endtask
 
 // a resident line of the given slice, dirty or clean
@@ -836,12 +835,128 @@ task automatic t_regs_irq();
   finish_test("regs_irq");
 endtask
 
+// HARDWARE SET IN THE CYCLE OF A SOFTWARE CLEAR
+// A corrected error on a read hit of an idle slice is detected a fixed number
+// of cycles after its AR handshake. The test moves an APB clear across that
+// cycle. The detection cycle comes from irq, one irq latency before it rises,
+// while the cause was clear, and otherwise from the first R beat at the
+// distance measured in the first sweep.
+task automatic race_read(la_t x, bit [11:0] addr, bit [31:0] data, int delay);
+  mon_clear();
+  expect_resp(rd(0, 8'h30, pa_of(x), 1), OKAY);
+  while (mon_ar[0].size() == 0) @(posedge clk);
+  wait_cycles(delay);
+  reg_wr(addr, data);
+  wait_idle();
+endtask
+
+function automatic int next_delay(int delay, int target, int offset);
+  int d;
+  d = delay + target - offset;
+  return d < 0 ? 0 : d;
+endfunction
+
+task automatic t_regs_race();
+  la_t x;
+  where_t w;
+  ecc_log_t e;
+  int delay;
+  int distance;
+  int seen_wc [int];
+  int seen_w1c [int];
+  int targets [5] = '{-2, -1, 0, 1, 2};
+  apb_strict = 1;
+  start_block();
+  fresh_line(0, 1, x, w);
+  distance = 0;
+
+  // ECC_INFO is WC: an error in the cycle of the clear is applied after it
+  delay = 0;
+  for (int n = 0; n < 15; n++) begin
+    longint unsigned a;
+    longint unsigned t;
+    int offset;
+    ecc_clear_all();
+    reg_wr(REG_IRQ_ENABLE, 32'h1 << IRQ_ECC_CORR);
+    flip_data(x, w, 0, data_mask(0, 3 * n));
+    race_read(x, REG_ECC_INFO, 32'h0, delay);
+    a = apb_write_cycle(REG_ECC_INFO);
+    t = irq_first(mon_base, 1) - irq_latency;
+    if (irq_first(mon_base, 1) == 0 || mon_r[0].size() == 0) begin
+      fail("clear race: no irq or no R beat after a corrected error");
+      break;
+    end
+    if (n == 0) distance = int'(t) - int'(mon_r[0][0]);
+    else if (int'(t) - int'(mon_r[0][0]) != distance)
+      fail($sformatf("clear race: detection %0d cycles from the R beat, %0d before", int'(t) -
+                     int'(mon_r[0][0]), distance));
+    offset = int'(a) - int'(t);
+    seen_wc[offset] = 1;
+    ecc_read(e);
+    if (offset <= 0) begin
+      ecc_expect_counts($sformatf("clear %0d cycles from the error", offset), e, 1, 0);
+      ecc_expect_capture($sformatf("clear %0d cycles from the error", offset), e, 0, 1, 0,
+                         data_loc(w, 0), 1, x, 0);
+    end else if (e.corr != 0 || e.info != 0)
+      fail($sformatf("clear %0d cycles after the error: %s, expected a clear log", offset,
+                     ecc_str(e)));
+    delay = next_delay(delay, targets[n%5], offset);
+  end
+  if (!seen_wc.exists(0)) fail("clear race: the clear never met the error in one cycle");
+  $display("clear race: offsets %p, R beat %0d cycles after detection", seen_wc, -distance);
+
+  // IRQ_STATUS is W1C: a cause set in the cycle of its clear stays set
+  delay = 0;
+  for (int n = 0; n < 15; n++) begin
+    longint unsigned a;
+    longint unsigned t;
+    int offset;
+    bit [31:0] v;
+    ecc_clear_all();
+    reg_wr(REG_IRQ_ENABLE, 32'h1 << IRQ_ECC_CORR);
+    flip_data(x, w, 0, data_mask(1, 3 * n));
+    expect_resp(rd(1, 8'h31, pa_of(x), 1), OKAY);
+    wait_idle();
+    flip_data(x, w, 0, data_mask(0, 3 * n + 1));
+    race_read(x, REG_IRQ_STATUS, 32'h1 << IRQ_ECC_CORR, delay);
+    if (mon_r[0].size() == 0) begin
+      fail("set race: no R beat");
+      break;
+    end
+    a = apb_write_cycle(REG_IRQ_STATUS);
+    t = mon_r[0][0] + longint'(distance);
+    offset = int'(a) - int'(t);
+    seen_w1c[offset] = 1;
+    for (longint unsigned c = a; c < a + 12; c++) begin
+      int want;
+      if (c < a + irq_latency) want = 1;
+      else if (offset < 0) want = c >= t + irq_latency;
+      else want = offset == 0;
+      if (irq_at(c) != want) begin
+        fail($sformatf("set race, clear %0d cycles from the error: irq %0d in cycle %0d (clear %0d, error %0d), expected %0d",
+                       offset, irq_at(c), c, a, t, want));
+        break;
+      end
+    end
+    reg_rd(REG_IRQ_STATUS, v);
+    if (v != (offset <= 0 ? 32'h1 << IRQ_ECC_CORR : 32'h0))
+      fail($sformatf("set race, clear %0d cycles from the error: IRQ_STATUS %08x", offset, v));
+    delay = next_delay(delay, targets[n%5], offset);
+  end
+  if (!seen_w1c.exists(0)) fail("set race: the clear never met the error in one cycle");
+  $display("set race: offsets %p", seen_w1c);
+  reg_wr(REG_IRQ_ENABLE, 32'h0);
+  apb_strict = 0;
+  finish_test("regs_race");
+endtask
+
 // DISPATCH
 task automatic run_test_regs(string name, output bit found);
   found = 1;
   case (name)
     "regs_map": t_regs_map();
     "regs_irq": t_regs_irq();
+    "regs_race": t_regs_race();
     default: found = 0;
   endcase
 endtask
