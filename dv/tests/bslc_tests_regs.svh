@@ -950,6 +950,205 @@ task automatic t_regs_race();
   finish_test("regs_race");
 endtask
 
+// ECC LOG
+// A read of a resident line with flipped bits, and the log it leaves
+task automatic ecc_probe(la_t la, int port, bit [1:0] resp, output ecc_log_t e);
+  expect_resp(rd(port, 8'h40, pa_of(la), 1), resp);
+  wait_idle();
+  ecc_read(e);
+endtask
+
+task automatic t_regs_ecc_log();
+  la_t x;
+  la_t y;
+  la_t z;
+  where_t wx;
+  where_t wy;
+  where_t wz;
+  ecc_log_t e;
+  ecc_log_t first;
+  bit [7:0] syn [int];
+  bit [6:0] tsyn [int];
+  int data_bits [6] = '{0, 1, 17, 63, 64, 71};
+  int tag_bits [7] = '{0, 5, 31, 33, 37, 39, 45};
+  apb_strict = 1;
+  start_block();
+  check_occupancy = 0;   // an uncorrectable tag error may leave them off by one
+
+  // counts step once per error, the capture keeps the first
+  ecc_clear_all();
+  for (int n = 0; n < 3; n++) begin
+    fresh_line(n + 1, 1, x, wx);
+    flip_data(x, wx, 1, data_mask(n, 10 + n));
+    ecc_probe(x, n, OKAY, e);
+    ecc_expect_counts($sformatf("corrected error %0d", n + 1), e, n + 1, 0);
+    if (n == 0) begin
+      ecc_expect_capture("first corrected error", e, 0, 1, 1, data_loc(wx, 1), 1, x, 0);
+      first = e;
+    end else if (e.info != (first.info | 32'h80) || e.loc != first.loc ||
+                 e.addr_l != first.addr_l || e.addr_h != first.addr_h)
+      fail($sformatf("corrected error %0d: %s, the capture must stay %s with OVERFLOW", n + 1,
+                     ecc_str(e), ecc_str(first)));
+  end
+  for (int n = 0; n < 2; n++) begin
+    fresh_line(0, 1, x, wx);
+    flip_data(x, wx, 0, data_mask(1, 2, 3));
+    ecc_probe(x, 1, SLVERR, e);
+    ecc_expect_counts($sformatf("uncorrectable error %0d", n + 1), e, 3, n + 1);
+    if (e.info != (first.info | 32'h80) || e.loc != first.loc)
+      fail($sformatf("uncorrectable error %0d: %s, the capture must stay %s with OVERFLOW",
+                     n + 1, ecc_str(e), ecc_str(first)));
+    expect_resp(wr(2, 8'h41, pa_of(x), 1), OKAY);
+    wait_idle();
+  end
+  reg_wr(REG_ECC_INFO, 32'hFFFF_FFFF);
+  ecc_read(e);
+  if (e.corr != 0 || e.uncorr != 0 || e.info != 0 || e.loc != 0 || e.addr_l != 0 || e.addr_h != 0)
+    fail($sformatf("ECC log after a write of ones to ECC_INFO: %s", ecc_str(e)));
+  reg_expect(REG_IRQ_STATUS, (32'h1 << IRQ_ECC_CORR) | (32'h1 << IRQ_ECC_UNCORR),
+             "the ECC_INFO write leaves IRQ_STATUS");
+  ecc_clear_all();
+
+  // data syndromes: one code for every word, distinct for every single bit
+  fresh_line(1, 1, x, wx);
+  fresh_line(2, 1, y, wy);
+  foreach (data_bits[i]) begin
+    int k;
+    k = data_bits[i];
+    ecc_clear_all();
+    flip_data(x, wx, 0, data_mask(0, k));
+    ecc_probe(x, 3, OKAY, e);
+    ecc_expect_counts($sformatf("data bit %0d", k), e, 1, 0);
+    ecc_expect_capture($sformatf("data bit %0d", k), e, 0, 1, 1, data_loc(wx, 0), 1, x, 0);
+    syn[k] = e.info[15:8];
+    if (syn[k] == 0) fail($sformatf("data bit %0d: syndrome 0", k));
+    foreach (syn[j])
+      if (j != k && syn[j] == syn[k])
+        fail($sformatf("data bits %0d and %0d share syndrome %02x", j, k, syn[k]));
+    ecc_clear_all();
+    flip_data(y, wy, 1, data_mask(3, k));
+    ecc_probe(y, 0, OKAY, e);
+    ecc_expect_capture($sformatf("data bit %0d of word 3, beat 1", k), e, 0, 1, 2, data_loc(wy, 1),
+                       1, y, 0);
+    if (e.info[15:8] != syn[k])
+      fail($sformatf("data bit %0d: syndrome %02x in word 3 of beat 1, %02x in word 0 of beat 0", k,
+                     e.info[15:8], syn[k]));
+  end
+
+  // a double flip is detected with the sum of the two syndromes
+  for (int i = 0; i < 6; i += 2) begin
+    int k0;
+    int k1;
+    bit [7:0] sum;
+    k0 = data_bits[i];
+    k1 = data_bits[i+1];
+    sum = syn[k0] ^ syn[k1];
+    ecc_clear_all();
+    flip_data(x, wx, 0, data_mask(2, k0, k1));
+    ecc_probe(x, 1, SLVERR, e);
+    ecc_expect_counts($sformatf("data bits %0d and %0d", k0, k1), e, 0, 1);
+    ecc_expect_capture($sformatf("data bits %0d and %0d", k0, k1), e, 1, 1, 1, data_loc(wx, 0), 1,
+                       x, 0);
+    if (e.info[15:8] != sum)
+      fail($sformatf("data bits %0d and %0d: syndrome %02x, the singles give %02x", k0, k1,
+                     e.info[15:8], sum));
+    foreach (syn[j])
+      if (syn[j] == sum) fail($sformatf("double flip syndrome %02x equals that of bit %0d", sum, j));
+    reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_ECC_UNCORR, "uncorrectable data error, dirty line");
+    expect_resp(wr(2, 8'h41, pa_of(x), 1), OKAY);
+    wait_idle();
+  end
+
+  // several failing words in one line op count once and report the lowest word
+  ecc_clear_all();
+  flip_data(x, wx, 0, data_mask(2, 17));
+  flip_data(x, wx, 1, data_mask(0, 0));
+  ecc_probe(x, 2, OKAY, e);
+  ecc_expect_counts("words 2 of beat 0 and 0 of beat 1", e, 1, 0);
+  ecc_expect_capture("words 2 of beat 0 and 0 of beat 1", e, 0, 1, 1, data_loc(wx, 0), 1, x, 0);
+  if (e.info[15:8] != syn[17])
+    fail($sformatf("words 2 of beat 0 and 0 of beat 1: syndrome %02x, expected %02x of beat 0",
+                   e.info[15:8], syn[17]));
+  ecc_clear_all();
+  flip_data(x, wx, 1, data_mask(3, 1));
+  flip_data(x, wx, 1, data_mask(1, 63));
+  ecc_probe(x, 2, OKAY, e);
+  ecc_expect_counts("words 1 and 3 of beat 1", e, 1, 0);
+  ecc_expect_capture("words 1 and 3 of beat 1", e, 0, 1, 1, data_loc(wx, 1), 1, x, 0);
+  if (e.info[15:8] != syn[63])
+    fail($sformatf("words 1 and 3 of beat 1: syndrome %02x, expected %02x of word 1", e.info[15:8],
+                   syn[63]));
+
+  // an uncorrectable word is reported before a correctable one; a clean
+  // line is refetched and counted as uncorrectable
+  fresh_line(1, 0, z, wz);
+  ecc_clear_all();
+  flip_data(z, wz, 0, data_mask(0, 0));
+  flip_data(z, wz, 1, data_mask(1, 17, 63));
+  ecc_probe(z, 0, OKAY, e);
+  ecc_expect_counts("single and double flip in one clean line", e, 0, 1);
+  if (!e.info[0] || !e.info[1] || e.info[3:2] != 1 || e.info[5:4] != 1 || !e.info[6] || e.info[7])
+    fail($sformatf("single and double flip in one clean line: %s", ecc_str(e)));
+  if (!(e.loc == 32'(data_loc(wz, 1)) && e.info[15:8] == (syn[17] ^ syn[63])) &&
+      !(e.loc == 32'(data_loc(wz, 0)) && e.info[15:8] == syn[0]))
+    fail($sformatf("single and double flip in one clean line: %s names neither word", ecc_str(e)));
+  else
+    $display("single and double flip in one clean line: the capture names word %0d of beat %0d",
+             e.loc[14] ? 1 : 0, e.loc[14]);
+  reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_ECC_CORR, "refetched clean line");
+
+  // tag syndromes
+  fresh_line(3, 1, x, wx);
+  foreach (tag_bits[i]) begin
+    int k;
+    k = tag_bits[i];
+    ecc_clear_all();
+    flip_tag(x, wx, tag_mask(k));
+    ecc_probe(x, 3, OKAY, e);
+    ecc_expect_counts($sformatf("tag bit %0d", k), e, 1, 0);
+    ecc_expect_capture($sformatf("tag bit %0d", k), e, 0, 0, 3, tag_loc(wx), 1, x, 0);
+    tsyn[k] = e.info[14:8];
+    if (tsyn[k] == 0) fail($sformatf("tag bit %0d: syndrome 0", k));
+    foreach (tsyn[j])
+      if (j != k && tsyn[j] == tsyn[k])
+        fail($sformatf("tag bits %0d and %0d share syndrome %02x", j, k, tsyn[k]));
+    reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_ECC_CORR, $sformatf("tag bit %0d", k));
+  end
+
+  // an uncorrectable tag: the line address is not known and the entry is dropped
+  fresh_line(3, 0, y, wy);
+  ecc_clear_all();
+  flip_tag(y, wy, tag_mask(0, 31));
+  txn[rd(0, 8'h42, pa_of(y), 1)].exp_mode = EXP_ANY;
+  wait_idle();
+  ecc_read(e);
+  ecc_expect_counts("tag bits 0 and 31", e, 0, 1);
+  ecc_expect_capture("tag bits 0 and 31", e, 1, 0, 3, tag_loc(wy), 0, y, 0);
+  if (e.info[14:8] != (tsyn[0] ^ tsyn[31]))
+    fail($sformatf("tag bits 0 and 31: syndrome %02x, the singles give %02x", e.info[14:8],
+                   tsyn[0] ^ tsyn[31]));
+  reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_ECC_UNCORR, "uncorrectable tag");
+  reg_expect(REG_LOSS, 32'h8, "uncorrectable tag in slice 3");
+  reg_wr(REG_LOSS, 32'h8);
+  ecc_clear_all();
+  expect_resp(rd(1, 8'h42, pa_of(y), 1), OKAY);
+  wait_idle();
+
+  // a later error in a lower slice does not take the capture
+  ecc_clear_all();
+  fresh_line(2, 1, x, wx);
+  fresh_line(0, 1, y, wy);
+  flip_data(x, wx, 0, data_mask(1, 1));
+  flip_data(y, wy, 0, data_mask(1, 1));
+  ecc_probe(x, 0, OKAY, e);
+  ecc_probe(y, 0, OKAY, e);
+  ecc_expect_counts("slice 2, then slice 0", e, 2, 0);
+  ecc_expect_capture("slice 2, then slice 0", e, 0, 1, 2, data_loc(wx, 0), 1, x, 1);
+  if (e.info[15:8] != syn[1]) fail("slice 2, then slice 0: the syndrome changed");
+  apb_strict = 0;
+  finish_test("regs_ecc_log");
+endtask
+
 // DISPATCH
 task automatic run_test_regs(string name, output bit found);
   found = 1;
@@ -957,6 +1156,7 @@ task automatic run_test_regs(string name, output bit found);
     "regs_map": t_regs_map();
     "regs_irq": t_regs_irq();
     "regs_race": t_regs_race();
+    "regs_ecc_log": t_regs_ecc_log();
     default: found = 0;
   endcase
 endtask
