@@ -1149,6 +1149,150 @@ task automatic t_regs_ecc_log();
   finish_test("regs_ecc_log");
 endtask
 
+// SAME-CYCLE ERRORS
+// Reads with AR handshakes in one cycle on four idle ports reach four slices
+// together. Their first R beats in one cycle are the closest sign at the
+// ports that the errors were found in one cycle.
+task automatic same_cycle_reads(la_t lines[4], bit [1:0] resp[4], output int first);
+  longint unsigned r_first;
+  mon_clear();
+  for (int p = 0; p < PORTS; p++) expect_resp(rd(p, 8'h50, pa_of(lines[p]), 1), resp[p]);
+  wait_idle();
+  for (int p = 1; p < PORTS; p++)
+    if (mon_ar[p][0] != mon_ar[0][0])
+      fail($sformatf("AR of port %0d in cycle %0d, port 0 in cycle %0d", p, mon_ar[p][0],
+                     mon_ar[0][0]));
+  first = 0;
+  r_first = mon_r[0][0];
+  for (int p = 1; p < PORTS; p++)
+    if (mon_r[p][0] < r_first) begin
+      r_first = mon_r[p][0];
+      first = p;
+    end
+  $display("same-cycle reads: AR in cycle %0d, first R beats in cycles %0d %0d %0d %0d",
+           mon_ar[0][0], mon_r[0][0], mon_r[1][0], mon_r[2][0], mon_r[3][0]);
+endtask
+
+// cycle of the error that raised irq, from its AR handshake on the port
+function automatic int detect_distance(int port);
+  if (irq_first(mon_base, 1) == 0 || mon_ar[port].size() == 0) return -1;
+  return int'(irq_first(mon_base, 1)) - irq_latency - int'(mon_ar[port][0]);
+endfunction
+
+task automatic t_regs_ecc_same();
+  la_t lines[4];
+  where_t where[4];
+  bit [1:0] resp[4];
+  ecc_log_t e;
+  int first;
+  la_t a;
+  la_t b;
+  where_t wa;
+  where_t wb;
+  int data_distance;
+  int tag_distance;
+  int gap;
+  int seen [int];
+  int targets [5] = '{0, -1, 1, -2, 2};
+  apb_strict = 1;
+  start_block();
+
+  // four slices, data errors of every kind in one cycle
+  for (int s = 0; s < SLICES; s++) fresh_line(s, s != 2, lines[s], where[s]);
+  ecc_clear_all();
+  flip_data(lines[0], where[0], 0, data_mask(0, 7));
+  flip_data(lines[1], where[1], 0, data_mask(0, 7, 8));
+  flip_data(lines[2], where[2], 0, data_mask(0, 7, 8));
+  flip_data(lines[3], where[3], 0, data_mask(0, 7));
+  resp = '{OKAY, SLVERR, OKAY, OKAY};
+  same_cycle_reads(lines, resp, first);
+  if (mon_r[0][0] != mon_r[1][0] || mon_r[0][0] != mon_r[3][0])
+    $display("same-cycle reads: the slices answered in different cycles");
+  ecc_read(e);
+  ecc_expect_counts("data errors in four slices", e, 2, 2);
+  ecc_expect_capture("data errors in four slices", e, 0, 1, first, data_loc(where[first], 0), 1,
+                     lines[first], 1);
+  reg_expect(REG_IRQ_STATUS, (32'h1 << IRQ_ECC_CORR) | (32'h1 << IRQ_ECC_UNCORR),
+             "data errors in four slices");
+  expect_resp(wr(1, 8'h51, pa_of(lines[1]), 1), OKAY);
+  wait_idle();
+
+  // four slices, corrected tag errors in one cycle
+  for (int s = 0; s < SLICES; s++) fresh_line(s, 1, lines[s], where[s]);
+  ecc_clear_all();
+  for (int s = 0; s < SLICES; s++) flip_tag(lines[s], where[s], tag_mask(3 + s));
+  resp = '{OKAY, OKAY, OKAY, OKAY};
+  same_cycle_reads(lines, resp, first);
+  ecc_read(e);
+  ecc_expect_counts("tag errors in four slices", e, 4, 0);
+  ecc_expect_capture("tag errors in four slices", e, 0, 0, first, tag_loc(where[first]), 1,
+                     lines[first], 1);
+  reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_ECC_CORR, "tag errors in four slices");
+
+  // one slice, a tag error and a data error in one cycle: the distance from AR
+  // to each detection is measured alone first
+  fresh_line(1, 1, a, wa);
+  fresh_line(1, 1, b, wb);
+  ecc_clear_all();
+  reg_wr(REG_IRQ_ENABLE, 32'h1 << IRQ_ECC_UNCORR);
+  flip_data(a, wa, 0, data_mask(1, 20, 21));
+  mon_clear();
+  expect_resp(rd(0, 8'h52, pa_of(a), 1), SLVERR);
+  wait_idle();
+  data_distance = detect_distance(0);
+  expect_resp(wr(0, 8'h52, pa_of(a), 1), OKAY);
+  wait_idle();
+  ecc_clear_all();
+  reg_wr(REG_IRQ_ENABLE, 32'h1 << IRQ_ECC_CORR);
+  flip_tag(b, wb, tag_mask(12));
+  mon_clear();
+  expect_resp(rd(1, 8'h53, pa_of(b), 1), OKAY);
+  wait_idle();
+  tag_distance = detect_distance(1);
+  $display("detection %0d cycles after AR in the data array, %0d in the tag array", data_distance,
+           tag_distance);
+  if (data_distance < 0 || tag_distance < 0) fail("no irq after a single data or tag error");
+  gap = data_distance - tag_distance;
+  for (int n = 0; n < 10 && data_distance >= 0 && tag_distance >= 0; n++) begin
+    int data_cycle;
+    int tag_cycle;
+    int offset;
+    string what;
+    ecc_clear_all();
+    reg_wr(REG_IRQ_ENABLE, 32'h1 << IRQ_ECC_UNCORR);
+    flip_data(a, wa, 0, data_mask(1, 20, 21));
+    flip_tag(b, wb, tag_mask(12));
+    mon_clear();
+    expect_resp(rd(0, 8'h52, pa_of(a), 1), SLVERR);
+    while (mon_ar[0].size() == 0) @(posedge clk);
+    // the master model presents a queued AR in the cycle after it is queued
+    if (gap > 1) wait_cycles(gap - 1);
+    expect_resp(rd(1, 8'h53, pa_of(b), 1), OKAY);
+    wait_idle();
+    data_cycle = int'(mon_ar[0][0]) + data_distance;
+    tag_cycle = int'(mon_ar[1][0]) + tag_distance;
+    if (detect_distance(0) != data_distance)
+      fail($sformatf("data error found %0d cycles after AR, %0d when alone", detect_distance(0),
+                     data_distance));
+    offset = tag_cycle - data_cycle;
+    seen[offset] = 1;
+    what = $sformatf("tag error %0d cycles after a data error in one slice", offset);
+    ecc_read(e);
+    ecc_expect_counts(what, e, 1, 1);
+    if (offset < 0) ecc_expect_capture(what, e, 0, 0, 1, tag_loc(wb), 1, b, 1);
+    else ecc_expect_capture(what, e, 1, 1, 1, data_loc(wa, 0), 1, a, 1);
+    reg_expect(REG_IRQ_STATUS, (32'h1 << IRQ_ECC_CORR) | (32'h1 << IRQ_ECC_UNCORR), what);
+    expect_resp(wr(0, 8'h52, pa_of(a), 1), OKAY);
+    wait_idle();
+    gap = gap + targets[(n+1)%5] - offset;
+  end
+  if (!seen.exists(0)) fail("the tag and data errors of one slice never met in one cycle");
+  foreach (seen[k]) $display("tag and data errors of one slice %0d cycles apart", k);
+  reg_wr(REG_IRQ_ENABLE, 32'h0);
+  apb_strict = 0;
+  finish_test("regs_ecc_same");
+endtask
+
 // DISPATCH
 task automatic run_test_regs(string name, output bit found);
   found = 1;
@@ -1157,6 +1301,7 @@ task automatic run_test_regs(string name, output bit found);
     "regs_irq": t_regs_irq();
     "regs_race": t_regs_race();
     "regs_ecc_log": t_regs_ecc_log();
+    "regs_ecc_same": t_regs_ecc_same();
     default: found = 0;
   endcase
 endtask
