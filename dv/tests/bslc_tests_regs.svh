@@ -1293,6 +1293,242 @@ task automatic t_regs_ecc_same();
   finish_test("regs_ecc_same");
 endtask
 
+// LOST-DATA FLAGS
+task automatic tag_loss(int slice, output la_t y);
+  where_t w;
+  fresh_line(slice, 0, y, w);
+  flip_tag(y, w, tag_mask(1, 2));
+  txn[rd(slice, 8'h60, pa_of(y), 1)].exp_mode = EXP_ANY;
+  wait_idle();
+endtask
+
+function automatic bit resident(la_t la);
+  where_t w;
+  w = find_line(la);
+  return w.found;
+endfunction
+
+task automatic t_regs_loss();
+  la_t y;
+  la_t hit_line;
+  la_t la;
+  where_t w;
+  bit [31:0] v;
+  apb_strict = 1;
+  start_block();
+  check_occupancy = 0;   // an uncorrectable tag error may leave them off by one
+  fresh_line(2, 1, hit_line, w);
+
+  // an uncorrectable tag raises the flag of its slice and ECC_UNCORR
+  ecc_clear_all();
+  tag_loss(2, y);
+  reg_expect(REG_LOSS, 32'h4, "uncorrectable tag in slice 2");
+  reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_ECC_UNCORR, "uncorrectable tag in slice 2");
+
+  // ECC_UNCORR is set when the flag rises, not while it stays high
+  reg_wr(REG_IRQ_STATUS, IRQ_ALL);
+  wait_cycles(10);
+  reg_expect(REG_IRQ_STATUS, 32'h0, "ECC_UNCORR cleared while LOSS stays set");
+
+  // while the flag is set, read and partial-write misses of the slice fail and
+  // install nothing; full-line writes and hits are served
+  la = rand_la(2);
+  expect_resp(rd(0, 8'h61, pa_of(la), 1), SLVERR);
+  wait_idle();
+  snapshot();
+  if (resident(la)) fail("a read miss was installed while LOSS was set");
+  la = rand_la(2);
+  expect_resp(wr(1, 8'h61, pa_of(la), 0, 5, INCR, CACHE_WBACK, 0, 1), SLVERR);
+  wait_idle();
+  snapshot();
+  if (resident(la)) fail("a partial write miss was installed while LOSS was set");
+  la = rand_la(2);
+  expect_resp(wr(2, 8'h61, pa_of(la), 1), OKAY);
+  expect_resp(rd(3, 8'h61, pa_of(hit_line), 1), OKAY);
+  expect_resp(wr(0, 8'h62, pa_of(hit_line), 0, 5, INCR, CACHE_WBACK, 0, 1), OKAY);
+  expect_resp(rd(1, 8'h62, pa_of(rand_la(1)), 1), OKAY);
+  wait_idle();
+  snapshot();
+  if (!resident(la)) fail("a full-line write miss was not installed while LOSS was set");
+  expect_resp(rd(2, 8'h63, pa_of(la), 1), OKAY);
+  wait_idle();
+
+  // W1C: zeros, other bits and unstrobed ones leave the flag
+  reg_wr(REG_LOSS, 32'h0);
+  reg_wr(REG_LOSS, 32'hFFFF_FFFB);
+  reg_wr(REG_LOSS, 32'hFFFF_FFFF, 4'b1110);
+  reg_expect(REG_LOSS, 32'h4, "W1C of LOSS with bit 2 clear or unstrobed");
+  reg_wr(REG_LOSS, 32'h4);
+  reg_expect(REG_LOSS, 32'h0, "LOSS cleared");
+  reg_expect(REG_IRQ_STATUS, 32'h0, "LOSS cleared");
+  la = rand_la(2);
+  expect_resp(rd(3, 8'h64, pa_of(la), 1), OKAY);
+  wait_idle();
+  snapshot();
+  if (!resident(la)) fail("a read miss was not installed after LOSS was cleared");
+  expect_resp(rd(0, 8'h64, pa_of(y), 1), OKAY);
+  wait_idle();
+
+  // two slices, cleared one at a time
+  tag_loss(0, y);
+  tag_loss(3, y);
+  reg_expect(REG_LOSS, 32'h9, "uncorrectable tags in slices 0 and 3");
+  reg_wr(REG_LOSS, 32'h1);
+  reg_expect(REG_LOSS, 32'h8, "LOSS bit 0 cleared");
+  expect_resp(rd(1, 8'h65, pa_of(rand_la(0)), 1), OKAY);
+  expect_resp(rd(2, 8'h65, pa_of(rand_la(3)), 1), SLVERR);
+  wait_idle();
+  reg_wr(REG_LOSS, 32'h8);
+  reg_expect(REG_LOSS, 32'h0, "LOSS bit 3 cleared");
+
+  // reset clears the flags
+  tag_loss(1, y);
+  reg_expect(REG_LOSS, 32'h2, "uncorrectable tag in slice 1");
+  model_reset();
+  reset_block(20);
+  wait_init();
+  reg_expect(REG_LOSS, 32'h0, "LOSS after reset");
+  reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after reset");
+  expect_resp(rd(0, 8'h66, pa_of(rand_la(1)), 1), OKAY);
+  wait_idle();
+  reg_rd(REG_STATUS, v);
+  apb_strict = 0;
+  finish_test("regs_loss");
+endtask
+
+// HIT AND MISS COUNTERS
+// Requests run one group at a time on an almost empty cache, so the test
+// knows which lines are resident and no line is evicted.
+task automatic t_regs_counters();
+  la_t l[$];
+  la_t la;
+  int s;
+  la_t pool[$];
+  apb_strict = 1;
+  start_block();
+  for (int i = 0; i < 8; i++) l.push_back(rand_la());
+
+  // allocating read misses, then hits from another partition
+  foreach (l[i]) void'(rd(i % PORTS, 8'h70, pa_of(l[i]), 1, 5, INCR, CACHE_WBACK, 1));
+  wait_idle();
+  foreach (l[i]) void'(rd(i % PORTS, 8'h71, pa_of(l[i]), 1, 5, INCR, CACHE_WBACK, 2));
+  wait_idle();
+  expect_counts("allocating read misses", 1, 0, 8);
+  expect_counts("read hits", 2, 8, 0);
+
+  // non-allocating read misses count every time and install nothing
+  for (int i = 0; i < 4; i++) begin
+    la = rand_la();
+    no_alloc[la] = 1;
+    void'(rd(i, 8'h72, pa_of(la), 1, 5, INCR, CACHE_WALLOC, 3));
+    wait_idle();
+    void'(rd(i, 8'h72, pa_of(la), 1, 5, INCR, CACHE_WALLOC, 3));
+    wait_idle();
+  end
+  expect_counts("non-allocating read misses", 3, 0, 8);
+
+  // pass-through is not counted
+  for (int i = 0; i < 4; i++) begin
+    la = pt_la();
+    no_alloc[la] = 1;
+    void'(rd(i, 8'h80, pa_of(la), 3, 5, INCR, CACHE_DEVICE, 4));
+    void'(wr(i, 8'h80, pa_of(la), 1, 5, INCR, CACHE_NOALLOC, 4));
+  end
+  wait_idle();
+  expect_counts("pass-through", 4, 0, 0);
+
+  // an INCR burst counts each line, twice over
+  la = rand_la() & ~34'h3;
+  void'(rd(0, 8'h73, pa_of(la), 7, 5, INCR, CACHE_WBACK, 5));
+  wait_idle();
+  void'(rd(1, 8'h73, pa_of(la), 7, 5, INCR, CACHE_WBACK, 5));
+  wait_idle();
+  expect_counts("INCR bursts of four lines", 5, 4, 4);
+
+  // a WRAP burst from the middle of a line requests its start line again at
+  // the end, which waits for the first fill and hits
+  la = rand_la() & ~34'h1;
+  void'(rd(2, 8'h74, pa_of(la) + 32, 3, 5, WRAP, CACHE_WBACK, 6));
+  wait_idle();
+  expect_counts("WRAP burst over two lines from mid-line", 6, 1, 2);
+
+  // a FIXED burst is one line request, and so is a narrow INCR burst in one line
+  void'(rd(3, 8'h75, pa_of(rand_la()) + 8, 7, 2, FIXED, CACHE_WBACK, 7));
+  void'(wr(0, 8'h75, pa_of(rand_la()) + 4, 7, 2, INCR, CACHE_WBACK, 7));
+  wait_idle();
+  expect_counts("FIXED and narrow INCR bursts", 7, 0, 2);
+
+  // writes without strobes are looked up and counted as partial writes
+  begin
+    bit [31:0] zero;
+    zero = 0;
+    s = wr(1, 8'h76, pa_of(l[0]), 1, 5, INCR, CACHE_WBACK, 8, 0);
+    wstrb[s] = '{zero, zero};
+    la = rand_la();
+    s = wr(2, 8'h76, pa_of(la), 1, 5, INCR, CACHE_WBACK, 8, 0);
+    wstrb[s] = '{zero, zero};
+    wait_idle();
+  end
+  expect_counts("writes without strobes", 8, 1, 1);
+
+  // two reads of a new line in one cycle: one miss, and a hit after its fill
+  la = rand_la();
+  void'(rd(0, 8'h77, pa_of(la), 1, 5, INCR, CACHE_WBACK, 9));
+  void'(rd(1, 8'h77, pa_of(la), 1, 5, INCR, CACHE_WBACK, 9));
+  wait_idle();
+  expect_counts("two reads of a new line", 9, 1, 1);
+
+  // full-line write miss, partial write hit, write-around
+  la = rand_la();
+  void'(wr(2, 8'h78, pa_of(la), 1, 5, INCR, CACHE_WBACK, 10));
+  wait_idle();
+  void'(wr(3, 8'h78, pa_of(la) + 32, 0, 5, INCR, CACHE_WBACK, 10, 1));
+  la = rand_la();
+  no_alloc[la] = 1;
+  void'(wr(0, 8'h78, pa_of(la), 1, 5, INCR, CACHE_RALLOC, 10));
+  wait_idle();
+  expect_counts("writes", 10, 1, 2);
+
+  // a read refused by the poisoned-line table is a miss
+  la = rand_la(1);
+  dn_rd_err[la] = SLVERR;
+  dn_rd_err_count[la] = 1;
+  dn_wr_err[la] = SLVERR;
+  dn_wr_err_count[la] = 1;
+  expect_resp(wr(1, 8'h79, pa_of(la), 0, 5, INCR, CACHE_WBACK, 11, 1), OKAY);
+  wait_dn_error(la);
+  lost[la] = 1;
+  expect_resp(rd(1, 8'h79, pa_of(la), 1, 5, INCR, CACHE_WBACK, 11), SLVERR);
+  wait_idle();
+  expect_counts("fill loss, then a refused read", 11, 0, 2);
+
+  // concurrent random traffic of four partitions against the model's count
+  for (int i = 0; i < 256; i++) pool.push_back(rand_la());
+  set_backpressure(80);
+  for (int n = 0; n < 600; n++) begin
+    addr_t addr;
+    int len;
+    int size;
+    bit [1:0] burst;
+    rand_burst(pool[$urandom_range(pool.size() - 1)], addr, len, size, burst);
+    if ($urandom_range(1))
+      void'(rd($urandom_range(3), 8'($urandom_range(7)), addr, len, size, burst, CACHE_WBACK,
+               4'($urandom_range(12, 15))));
+    else
+      void'(wr($urandom_range(3), 8'($urandom_range(7)), addr, len, size, burst, CACHE_WBACK,
+               4'($urandom_range(12, 15)), $urandom_range(1)));
+  end
+  wait_idle();
+  set_backpressure(100);
+  check_counters();
+  for (int p = 1; p < 12; p++) begin
+    model_counts();
+    if (p != 4 && model_reqs[p] == 0) fail($sformatf("the model counts no request of partition %0d", p));
+  end
+  apb_strict = 0;
+  finish_test("regs_counters");
+endtask
+
 // DISPATCH
 task automatic run_test_regs(string name, output bit found);
   found = 1;
@@ -1302,6 +1538,8 @@ task automatic run_test_regs(string name, output bit found);
     "regs_race": t_regs_race();
     "regs_ecc_log": t_regs_ecc_log();
     "regs_ecc_same": t_regs_ecc_same();
+    "regs_loss": t_regs_loss();
+    "regs_counters": t_regs_counters();
     default: found = 0;
   endcase
 endtask
