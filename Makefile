@@ -43,6 +43,16 @@ perf: tools-check
 verilator:
 	VERILATOR=$(VERILATOR) dv/verilator/run.sh $(BUILD_DIR)/verilator basic rnd ce1
 
+# THE REGISTER HEADER AGAINST THE REGISTER MAP OF THE SPECIFICATION
+REGS_HEADER ?= sw/include/bslc_regs.h
+
+.PHONY: regs-header-check
+test: regs-header-check
+
+regs-header-check:
+	$(PYTHON) scripts/regs_header_check.py --spec doc/interface.rst --header $(REGS_HEADER) \
+	  --out $(BUILD_DIR)/regs_header --cc $(CC)
+
 # ELABORATION
 elab: tools-check $(addprefix elab-,$(BUILDS))
 
