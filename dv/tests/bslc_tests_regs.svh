@@ -113,11 +113,15 @@ bit mon_r_open [PORTS];
 bit apb_strict;
 bit mon_rst_n;
 longint unsigned mon_release;
+bit mon_key_ready [$];         // key_ready of cycles mon_base, mon_base + 1, ...
+longint unsigned mon_key_taken [$];
 int pready_late;
 
 always @(posedge clk) begin
   mon_cycle++;
   mon_irq.push_back(irq);
+  mon_key_ready.push_back(key_ready);
+  if (key_valid && key_ready) mon_key_taken.push_back(mon_cycle);
   if (apb_psel && apb_penable && apb_pready) begin
     apb_access_t a;
     a.t = mon_cycle;
@@ -158,6 +162,8 @@ always @(posedge rst_n) mon_release = mon_cycle;
 function automatic void mon_clear();
   mon_base = mon_cycle + 1;
   mon_irq.delete();
+  mon_key_ready.delete();
+  mon_key_taken.delete();
   mon_apb.delete();
   mon_dn_b.delete();
   mon_dn_bid.delete();
@@ -177,6 +183,17 @@ endfunction
 function automatic longint unsigned irq_first(longint unsigned t, bit level);
   for (longint unsigned c = (t < mon_base ? mon_base : t); c - mon_base < mon_irq.size(); c++)
     if (mon_irq[c-mon_base] == level) return c;
+  return 0;
+endfunction
+
+function automatic int key_ready_at(longint unsigned t);
+  if (t < mon_base || t - mon_base >= mon_key_ready.size()) return -1;
+  return int'(mon_key_ready[t-mon_base]);
+endfunction
+
+function automatic longint unsigned key_ready_first(longint unsigned t, bit level);
+  for (longint unsigned c = (t < mon_base ? mon_base : t); c - mon_base < mon_key_ready.size(); c++)
+    if (mon_key_ready[c-mon_base] == level) return c;
   return 0;
 endfunction
 
@@ -1529,6 +1546,118 @@ task automatic t_regs_counters();
   finish_test("regs_counters");
 endtask
 
+// EPOCH DONE
+// Demand reads of every pool line until STATUS.TRANSITION falls; the pointer
+// never moves back and stays within the rows.
+task automatic run_transition(la_t pool[$], string what);
+  bit [31:0] status;
+  bit [31:0] ptr;
+  bit [31:0] last_ptr;
+  int rounds;
+  last_ptr = 0;
+  rounds = 0;
+  reg_rd(REG_STATUS, status);
+  while (status[2] && rounds < 40) begin
+    foreach (pool[i]) void'(rd(i % PORTS, 8'h90, pa_of(pool[i]), 1));
+    wait_idle();
+    wait_cycles(200);
+    reg_rd(REG_RELOC_PTR, ptr);
+    reg_rd(REG_STATUS, status);
+    if (status[2] && (ptr < last_ptr || ptr > ROWS))
+      fail($sformatf("%s: RELOC_PTR %0d after %0d", what, ptr, last_ptr));
+    if (status[2]) last_ptr = ptr;
+    rounds++;
+  end
+  if (status[2]) fail($sformatf("%s: the transition has not ended after %0d rounds", what, rounds));
+  else $display("%s: ended after %0d rounds of %0d reads", what, rounds, pool.size());
+endtask
+
+task automatic t_regs_epoch();
+  la_t pool[$];
+  bit [127:0] second_key;
+  bit [127:0] third_key;
+  bit [31:0] v;
+  longint unsigned a;
+  longint unsigned t;
+  int start;
+  apb_strict = 1;
+  start_block();
+  reg_wr(REG_RELOC_PERIOD, 32'd1);
+  for (int i = 0; i < 512; i++) pool.push_back(rand_la());
+  install_dirty(pool);
+  wait_idle();
+
+  // key_ready follows CTRL.REKEY_EN one cycle behind the register
+  mon_clear();
+  reg_wr(REG_CTRL, 32'h1);
+  a = apb_write_cycle(REG_CTRL);
+  wait_cycles(4);
+  if (key_ready_at(a + 1) != 0 || key_ready_at(a + 2) != 1)
+    fail($sformatf("key_ready %0d %0d in the two cycles after CTRL was written in cycle %0d, expected 0 1",
+                   key_ready_at(a + 1), key_ready_at(a + 2), a));
+  reg_expect(REG_STATUS, 32'h11, "REKEY_EN set before the second key");
+  reg_wr(REG_IRQ_ENABLE, 32'h1 << IRQ_EPOCH_DONE);
+
+  // the second key starts a transition two cycles after its handshake
+  second_key = {$urandom, $urandom, $urandom, $urandom};
+  third_key = {$urandom, $urandom, $urandom, $urandom};
+  mon_clear();
+  u_key.delay_cycles = 3;
+  u_key.offer.push_back(second_key);
+  start = int'(cycle);
+  while (keys_taken.size() < 2 && int'(cycle) - start < 1000) @(posedge clk);
+  if (keys_taken.size() < 2) fail("the second key was not taken with REKEY_EN set");
+  wait_cycles(4);
+  if (mon_key_taken.size() != 0) begin
+    t = mon_key_taken[0];
+    for (longint unsigned c = t + 1; c <= t + 4; c++)
+      if (key_ready_at(c) != 0)
+        fail($sformatf("key_ready high in cycle %0d, %0d cycles after the key handshake", c, c - t));
+  end
+  reg_expect(REG_STATUS, 32'h05, "during the transition");
+  u_key.offer.push_back(third_key);
+
+  // clearing REKEY_EN does not stop the transition and refuses the next key
+  reg_wr(REG_CTRL, 32'h0);
+  run_transition(pool, "first transition");
+  wait_cycles(50);
+  if (keys_taken.size() > 2)
+    fail($sformatf("%0d keys taken, the third during the transition or with REKEY_EN clear",
+                   keys_taken.size()));
+  reg_expect(REG_STATUS, 32'h03, "after the first transition");
+  reg_expect(REG_EPOCH_COUNT, 32'd1, "after the first transition");
+  reg_expect(REG_RELOC_PTR, 32'd0, "after the first transition");
+  reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_EPOCH_DONE, "after the first transition");
+  if (!irq) fail("EPOCH_DONE enabled: irq low after the first transition");
+  reg_wr(REG_IRQ_STATUS, 32'h1 << IRQ_EPOCH_DONE);
+
+  // with REKEY_EN set, key_ready rises with irq one cycle after the end
+  mon_clear();
+  reg_wr(REG_CTRL, 32'h1);
+  start = int'(cycle);
+  while (keys_taken.size() < 3 && int'(cycle) - start < 1000) @(posedge clk);
+  if (keys_taken.size() < 3) fail("the third key was not taken");
+  run_transition(pool, "second transition");
+  wait_cycles(10);
+  if (mon_key_taken.size() != 1) fail("no single handshake of the third key");
+  else begin
+    longint unsigned rise;
+    rise = key_ready_first(mon_key_taken[0] + 1, 1);
+    if (rise == 0 || irq_first(mon_key_taken[0], 1) != rise)
+      fail($sformatf("after the second transition irq rose in cycle %0d and key_ready in cycle %0d",
+                     irq_first(mon_key_taken[0], 1), rise));
+  end
+  reg_expect(REG_STATUS, 32'h11, "after the second transition");
+  reg_expect(REG_EPOCH_COUNT, 32'd2, "after the second transition");
+  reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_EPOCH_DONE, "after the second transition");
+  reg_wr(REG_CTRL, 32'h0);
+  reg_wr(REG_IRQ_STATUS, IRQ_ALL);
+  reg_wr(REG_IRQ_ENABLE, 32'h0);
+  foreach (pool[i]) void'(rd(i % PORTS, 8'h91, pa_of(pool[i]), 1));
+  apb_strict = 0;
+  finish_test("regs_epoch");
+endtask
+
 // DISPATCH
 task automatic run_test_regs(string name, output bit found);
   found = 1;
@@ -1540,6 +1669,7 @@ task automatic run_test_regs(string name, output bit found);
     "regs_ecc_same": t_regs_ecc_same();
     "regs_loss": t_regs_loss();
     "regs_counters": t_regs_counters();
+    "regs_epoch": t_regs_epoch();
     default: found = 0;
   endcase
 endtask
