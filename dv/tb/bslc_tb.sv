@@ -738,6 +738,7 @@ module bslc_tb #(
     if ($value$plusargs("LABEL=%s", label)) finish_name = label;
     wait_idle();
     residency_walk();
+    check_counters();
     checked = 0;
     foreach (txn[s]) if (txn[s].done) checked++;
     if (checked < min_checked) fail($sformatf("only %0d transactions completed", checked));
