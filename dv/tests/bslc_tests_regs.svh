@@ -1225,10 +1225,11 @@ task automatic t_regs_ecc_same();
   same_cycle_reads(lines, resp, first);
   if (mon_r[0][0] != mon_r[1][0] || mon_r[0][0] != mon_r[3][0])
     $display("same-cycle reads: the slices answered in different cycles");
+  // the capture takes an uncorrectable error first, then the lower slice
   ecc_read(e);
   ecc_expect_counts("data errors in four slices", e, 2, 2);
-  ecc_expect_capture("data errors in four slices", e, 0, 1, first, data_loc(where[first], 0), 1,
-                     lines[first], 1);
+  ecc_expect_capture("data errors in four slices", e, 1, 1, 1, data_loc(where[1], 0), 1,
+                     lines[1], 1);
   reg_expect(REG_IRQ_STATUS, (32'h1 << IRQ_ECC_CORR) | (32'h1 << IRQ_ECC_UNCORR),
              "data errors in four slices");
   expect_resp(wr(1, 8'h51, pa_of(lines[1]), 1), OKAY);
