@@ -583,6 +583,10 @@ task automatic t_regs_map();
   reg_wr(REG_MNT_CTRL, 32'h0000_001B);
   reg_expect(REG_MNT_STATUS, 32'h4, "start with SCOPE 3");
   reg_expect(REG_MNT_CTRL, 32'h0, "MNT_CTRL.START after a refused start", 32'h1);
+  reg_wr(REG_MNT_CTRL, 32'h0000_021A);
+  reg_wr(REG_MNT_CTRL, 32'h0000_0F07);
+  reg_expect(REG_MNT_CTRL, 32'h21A, "MNT_CTRL after a refused start");
+  reg_wr(REG_MNT_CTRL, 32'h0);
   reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after refused starts");
 
   // every register takes its reset value in reset
