@@ -39,9 +39,14 @@ perf: tools-check
 	  scripts/run_tests.sh $(PERF_LIST)
 	@grep -h '^FIGURE' $(BUILD_DIR)/perf/*.log || { echo "no figure reported"; exit 1; }
 
-# THE TOP-LEVEL TESTBENCH IN VERILATOR, OUTSIDE CI
+# THE TOP-LEVEL TESTS IN VERILATOR, OUTSIDE CI
+# VERILATOR_TESTS names a subset, VERILATOR_COVERAGE=1 adds line coverage
+VERILATOR_TESTS    ?=
+VERILATOR_COVERAGE ?= 0
+
 verilator:
-	VERILATOR=$(VERILATOR) dv/verilator/run.sh $(BUILD_DIR)/verilator basic rnd ce1
+	VERILATOR=$(VERILATOR) VERILATOR_COVERAGE=$(VERILATOR_COVERAGE) TEST_LIST=$(TEST_LIST) \
+	  dv/verilator/run.sh $(BUILD_DIR)/verilator $(VERILATOR_TESTS)
 
 # THE REGISTER HEADER AGAINST THE REGISTER MAP OF THE SPECIFICATION
 REGS_HEADER ?= sw/include/bslc_regs.h
