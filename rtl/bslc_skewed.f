@@ -16,6 +16,9 @@ rtl/port/bslc_port_voq.v
 rtl/port/bslc_port_wbuf.v
 rtl/port/bslc_port_wr_ctl.v
 rtl/port/bslc_port.v
+rtl/regs/bslc_regs_ecc.v
+rtl/regs/bslc_regs_irq.v
+rtl/regs/bslc_regs_cnt.v
 rtl/regs/bslc_regs.v
 rtl/common/bslc_rst_sync.v
 rtl/idf/bslc_idf_cipher.v
@@ -23,7 +26,11 @@ rtl/idf/bslc_idf.v
 rtl/slice/ctrl/bslc_sctl_dopq.v
 rtl/common/bslc_secded_enc.v
 rtl/common/bslc_secded_dec.v
+rtl/slice/ctrl/bslc_sctl_issue.v
+rtl/slice/ctrl/bslc_sctl_pipe.v
+rtl/slice/ctrl/bslc_sctl_reloc.v
 rtl/slice/ctrl/bslc_sctl_lookup.v
+rtl/slice/ctrl/bslc_sctl_decide.v
 rtl/slice/ctrl/bslc_sctl_mshr.v
 rtl/slice/ctrl/bslc_sctl_occ.v
 rtl/slice/ctrl/bslc_sctl_poison.v
@@ -39,6 +46,12 @@ rtl/slice/data/bslc_sdat_ldec.v
 rtl/slice/data/bslc_sdat_lenc.v
 rtl/slice/data/bslc_sdat_wbuf.v
 rtl/slice/data/bslc_sdat_wdb.v
+rtl/slice/data/bslc_sdat_rfetch.v
+rtl/slice/data/bslc_sdat_issue.v
+rtl/slice/data/bslc_sdat_check.v
+rtl/slice/data/bslc_sdat_rsp.v
+rtl/slice/data/bslc_sdat_swap.v
+rtl/slice/data/bslc_sdat_wq.v
 rtl/slice/data/bslc_sdat.v
 rtl/slice/bslc_slice.v
 rtl/xbar/bslc_xbar_parb.v
