@@ -924,7 +924,8 @@ task automatic t_regs_race();
     delay = next_delay(delay, targets[n%5], offset);
   end
   if (!seen_wc.exists(0)) fail("clear race: the clear never met the error in one cycle");
-  $display("clear race: offsets %p, R beat %0d cycles after detection", seen_wc, -distance);
+  foreach (seen_wc[k]) $display("clear race: clear %0d cycles from the error", k);
+  $display("clear race: R beat %0d cycles after detection", -distance);
 
   // IRQ_STATUS is W1C: a cause set in the cycle of its clear stays set
   delay = 0;
@@ -965,7 +966,7 @@ task automatic t_regs_race();
     delay = next_delay(delay, targets[n%5], offset);
   end
   if (!seen_w1c.exists(0)) fail("set race: the clear never met the error in one cycle");
-  $display("set race: offsets %p", seen_w1c);
+  foreach (seen_w1c[k]) $display("set race: clear %0d cycles from the error", k);
   reg_wr(REG_IRQ_ENABLE, 32'h0);
   apb_strict = 0;
   finish_test("regs_race");
