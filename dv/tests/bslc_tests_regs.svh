@@ -468,6 +468,9 @@ task automatic t_regs_map();
   where_t w;
   apb_strict = 1;
   reg_map_build();
+  if (ROWS == 1024 && MSHRS == 64 && WBTS == 64 && reg_map[reg_find(REG_BUILD)].reset != 32'h204040A0)
+    fail($sformatf("the BUILD value of the full-size build is %08x, the specification gives 204040A0",
+                   reg_map[reg_find(REG_BUILD)].reset));
   reset_block(600);
 
   // reset values before the first key, then after initialization
