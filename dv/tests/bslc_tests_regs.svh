@@ -114,6 +114,8 @@ bit apb_strict;
 bit mon_rst_n;
 longint unsigned mon_release;
 bit mon_key_ready [$];         // key_ready of cycles mon_base, mon_base + 1, ...
+bit mon_trans [$];             // transition flag of the key controller
+int mon_ptr_min [$];           // lowest relocation pointer over the slices
 longint unsigned mon_key_taken [$];
 int pready_late;
 
@@ -121,6 +123,18 @@ always @(posedge clk) begin
   mon_cycle++;
   mon_irq.push_back(irq);
   mon_key_ready.push_back(key_ready);
+  mon_trans.push_back(u_dut.kc_trans_active);
+  begin
+    int lowest;
+    lowest = int'(u_dut.g_slice[0].u_slice.sl_reloc_ptr);
+    if (int'(u_dut.g_slice[1].u_slice.sl_reloc_ptr) < lowest)
+      lowest = int'(u_dut.g_slice[1].u_slice.sl_reloc_ptr);
+    if (int'(u_dut.g_slice[2].u_slice.sl_reloc_ptr) < lowest)
+      lowest = int'(u_dut.g_slice[2].u_slice.sl_reloc_ptr);
+    if (int'(u_dut.g_slice[3].u_slice.sl_reloc_ptr) < lowest)
+      lowest = int'(u_dut.g_slice[3].u_slice.sl_reloc_ptr);
+    mon_ptr_min.push_back(lowest);
+  end
   if (key_valid && key_ready) mon_key_taken.push_back(mon_cycle);
   if (apb_psel && apb_penable && apb_pready) begin
     apb_access_t a;
@@ -163,6 +177,8 @@ function automatic void mon_clear();
   mon_base = mon_cycle + 1;
   mon_irq.delete();
   mon_key_ready.delete();
+  mon_trans.delete();
+  mon_ptr_min.delete();
   mon_key_taken.delete();
   mon_apb.delete();
   mon_dn_b.delete();
@@ -194,6 +210,19 @@ endfunction
 function automatic longint unsigned key_ready_first(longint unsigned t, bit level);
   for (longint unsigned c = (t < mon_base ? mon_base : t); c - mon_base < mon_key_ready.size(); c++)
     if (mon_key_ready[c-mon_base] == level) return c;
+  return 0;
+endfunction
+
+function automatic longint unsigned trans_first(longint unsigned t, bit level);
+  for (longint unsigned c = (t < mon_base ? mon_base : t); c - mon_base < mon_trans.size(); c++)
+    if (mon_trans[c-mon_base] == level) return c;
+  return 0;
+endfunction
+
+// last APB read of offset, 0 if none
+function automatic longint unsigned apb_read_cycle(bit [11:0] addr);
+  for (int i = mon_apb.size() - 1; i >= 0; i--)
+    if (!mon_apb[i].write && mon_apb[i].addr == addr) return mon_apb[i].t;
   return 0;
 endfunction
 
@@ -1570,7 +1599,17 @@ task automatic run_transition(la_t pool[$], string what);
     foreach (pool[i]) void'(rd(i % PORTS, 8'h90, pa_of(pool[i]), 1));
     wait_idle();
     wait_cycles(200);
+    // the pointers are sampled in the cycle before the read begins with its
+    // setup phase, two cycles before the access phase
     reg_rd(REG_RELOC_PTR, ptr);
+    begin
+      longint unsigned a;
+      a = apb_read_cycle(REG_RELOC_PTR);
+      if (a > mon_base + 3 && mon_trans[a-2-mon_base] && int'(ptr) != mon_ptr_min[a-2-mon_base])
+        fail($sformatf("%s: RELOC_PTR reads %0d in cycle %0d, the slices' lowest pointer was %0d %0d %0d %0d in cycles %0d to %0d",
+                       what, ptr, a, mon_ptr_min[a-3-mon_base], mon_ptr_min[a-2-mon_base],
+                       mon_ptr_min[a-1-mon_base], mon_ptr_min[a-mon_base], a - 3, a));
+    end
     reg_rd(REG_STATUS, status);
     if (status[2] && (ptr < last_ptr || ptr > ROWS))
       fail($sformatf("%s: RELOC_PTR %0d after %0d", what, ptr, last_ptr));
@@ -1624,6 +1663,9 @@ task automatic t_regs_epoch();
         fail($sformatf("key_ready high in cycle %0d, %0d cycles after the key handshake", c, c - t));
   end
   reg_expect(REG_STATUS, 32'h05, "during the transition");
+  if (mon_key_taken.size() != 0 && trans_first(mon_key_taken[0], 1) != mon_key_taken[0] + 2)
+    fail($sformatf("the transition runs from cycle %0d, the key was taken in cycle %0d",
+                   trans_first(mon_key_taken[0], 1), mon_key_taken[0]));
   u_key.offer.push_back(third_key);
 
   // clearing REKEY_EN does not stop the transition and refuses the next key
@@ -1651,10 +1693,12 @@ task automatic t_regs_epoch();
   if (mon_key_taken.size() != 1) fail("no single handshake of the third key");
   else begin
     longint unsigned rise;
+    longint unsigned ended;
     rise = key_ready_first(mon_key_taken[0] + 1, 1);
-    if (rise == 0 || irq_first(mon_key_taken[0], 1) != rise)
-      fail($sformatf("after the second transition irq rose in cycle %0d and key_ready in cycle %0d",
-                     irq_first(mon_key_taken[0], 1), rise));
+    ended = trans_first(mon_key_taken[0] + 2, 0);
+    if (rise == 0 || irq_first(mon_key_taken[0], 1) != rise || rise != ended + 1)
+      fail($sformatf("after the second transition irq rose in cycle %0d and key_ready in cycle %0d, the transition ended in cycle %0d",
+                     irq_first(mon_key_taken[0], 1), rise, ended));
   end
   reg_expect(REG_STATUS, 32'h11, "after the second transition");
   reg_expect(REG_EPOCH_COUNT, 32'd2, "after the second transition");
