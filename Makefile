@@ -41,12 +41,16 @@ perf: tools-check
 	@grep -h '^FIGURE' $(BUILD_DIR)/perf/*.log || { echo "no figure reported"; exit 1; }
 
 # THE TOP-LEVEL TESTS IN VERILATOR, OUTSIDE CI
-# VERILATOR_TESTS names a subset, VERILATOR_COVERAGE=1 adds line coverage
+# VERILATOR_TESTS names a subset, VERILATOR_COVERAGE=1 adds line coverage,
+# VERILATOR_OPT sets the C++ optimization level, VERILATOR_REUSE=1 keeps built tops
 VERILATOR_TESTS    ?=
 VERILATOR_COVERAGE ?= 0
+VERILATOR_OPT      ?=
+VERILATOR_REUSE    ?= 0
 
 verilator:
 	VERILATOR=$(VERILATOR) VERILATOR_COVERAGE=$(VERILATOR_COVERAGE) TEST_LIST=$(TEST_LIST) \
+	  VERILATOR_OPT=$(VERILATOR_OPT) VERILATOR_REUSE=$(VERILATOR_REUSE) \
 	  dv/verilator/run.sh $(BUILD_DIR)/verilator $(VERILATOR_TESTS)
 
 # THE REGISTER HEADER AGAINST THE REGISTER MAP OF THE SPECIFICATION

@@ -11,6 +11,8 @@ known=${KNOWN_ISSUES:-dv/known_issues.list}
 jobs=${VERILATOR_JOBS:-$(nproc)}
 limit=${VERILATOR_TIME_LIMIT:-3600}
 coverage=${VERILATOR_COVERAGE:-0}
+opt=${VERILATOR_OPT:-}
+reuse=${VERILATOR_REUSE:-0}
 top_list=dv/tb/bslc_tb_skewed.f
 
 cd "$root" || exit 1
@@ -38,9 +40,13 @@ if [ "$coverage" = 1 ]; then
   flags+=(--coverage-line --coverage-user)
   mkdir -p "$build/coverage"
 fi
+# The generated C++ of the full top holds a few very large functions, which
+# take most of the build at the compiler's default level; -O0 shortens it.
+[ -n "$opt" ] && flags+=(-MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt OPT_GLOBAL=$opt")
 start=$(date +%s)
 pids=()
 for top in $tops; do
+  [ "$reuse" = 1 ] && [ -x "$build/$top/vtb" ] && continue
   (
     "$verilator" "${flags[@]}" --top-module "$top" -f "$top_list" -Mdir "$build/$top" -o vtb \
       -j "$(((jobs + 1) / 2))" > "$build/logs/build_$top.log" 2>&1
