@@ -63,7 +63,7 @@ for top in $tops; do
   fi
 done
 built=$(($(date +%s) - start))
-echo "built $tops in $built s"
+echo "built $(echo $tops) in $built s"
 
 # RUNS
 run_one() {
