@@ -1,22 +1,3 @@
-// REGISTER MAP
-localparam bit [11:0] REG_ID = 12'h000;
-localparam bit [11:0] REG_BUILD = 12'h004;
-localparam bit [11:0] REG_RELOC_PERIOD = 12'h010;
-localparam bit [11:0] REG_RELOC_PTR = 12'h014;
-localparam bit [11:0] REG_EPOCH_COUNT = 12'h018;
-localparam bit [11:0] REG_LOSS = 12'h01C;
-localparam bit [11:0] REG_MNT_CTRL = 12'h030;
-localparam bit [11:0] REG_MNT_STATUS = 12'h034;
-localparam bit [11:0] REG_PART_WEIGHT = 12'h100;
-localparam bit [11:0] REG_PART_CAP = 12'h140;
-localparam bit [11:0] REG_PART_HIT = 12'h200;
-localparam bit [11:0] REG_PART_MISS = 12'h204;
-localparam bit [11:0] REG_PART_OCC = 12'h208;
-localparam int IRQ_MNT_DONE = 2;
-localparam int IRQ_POISON_OVF = 3;
-localparam int IRQ_EPOCH_DONE = 6;
-localparam bit [31:0] IRQ_ALL = 32'h7F;
-
 localparam int ACC_RO = 0;
 localparam int ACC_RW = 1;
 localparam int ACC_W1C = 2;
@@ -1356,12 +1337,6 @@ task automatic tag_loss(int slice, output la_t y);
   txn[rd(slice, 8'h60, pa_of(y), 1)].exp_mode = EXP_ANY;
   wait_idle();
 endtask
-
-function automatic bit resident(la_t la);
-  where_t w;
-  w = find_line(la);
-  return w.found;
-endfunction
 
 task automatic t_regs_loss();
   la_t y;

@@ -155,11 +155,6 @@ function automatic bit resident(la_t la);
 endfunction
 
 // REGISTERS OF THE REVIEW CASES
-localparam bit [11:0] REG_RELOC_PERIOD = 12'h010;
-localparam bit [11:0] REG_RELOC_PTR = 12'h014;
-localparam bit [11:0] REG_EPOCH_COUNT = 12'h018;
-localparam bit [11:0] REG_LOSS = 12'h01C;
-localparam int IRQ_POISON_OVF = 3;
 localparam int STATUS_TRANSITION = 2;
 
 // DOWNSTREAM R INTERLEAVING
