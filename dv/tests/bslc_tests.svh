@@ -934,10 +934,23 @@ task automatic t_ecc();
   locate(x, w);
   clear_ecc_log();
   flip_bits(slice_of(x), 0, w.bank * ROWS + w.row, (288'(1) << 2) | (288'(1) << 17));
-  expect_resp(rd(1, 5, pa_of(x), 1), OKAY);
+  // The stored dirty bit cannot be trusted, so the slice sets its lost-data
+  // flag and the read miss that follows answers SLVERR until software clears it.
+  expect_resp(rd(1, 5, pa_of(x), 1), SLVERR);
   wait_idle();
   expect_ecc("tag double", 0, 1, 1, 0, slice_of(x), 15'({w.bank[4:0], 10'(w.row)}), 0, x);
   expect_irq_bit(IRQ_ECC_UNCORR, "tag double");
+  begin
+    bit [31:0] loss;
+    apb_rd(REG_LOSS, loss);
+    if (loss != (32'd1 << slice_of(x)))
+      fail($sformatf("tag double: LOSS %08x, expected only slice %0d", loss, slice_of(x)));
+    apb_wr(REG_LOSS, loss);
+    apb_rd(REG_LOSS, loss);
+    if (loss != 0) fail($sformatf("tag double: LOSS %08x after the clear", loss));
+  end
+  expect_resp(rd(1, 5, pa_of(x), 1), OKAY);
+  wait_idle();
 
   // dirty victim with an uncorrectable word: not written back, poisoned
   x = rand_la();
@@ -1037,8 +1050,8 @@ task automatic t_regs();
   if (!err) fail("write to BUILD without PSLVERR");
   apb_rd(12'h004, v);
   if (v != build) fail("BUILD changed by a refused write");
-  u_apb.read(12'h01C, v, err);
-  if (!err || v != 0) fail($sformatf("unmapped 0x01C: PSLVERR %0d data %08x", err, v));
+  u_apb.read(12'h028, v, err);
+  if (!err || v != 0) fail($sformatf("unmapped 0x028: PSLVERR %0d data %08x", err, v));
   u_apb.read(12'h20C, v, err);
   if (!err) fail("unmapped 0x20C without PSLVERR");
   u_apb.write(12'h7F0, 32'h1, err);
@@ -1152,13 +1165,14 @@ task automatic t_key_delay();
     end
   end
   wait_init();
-  apb_wr(REG_CTRL, 32'h1);
+
+  // CTRL.REKEY_EN is still 0 from reset, so a second key is refused
   u_key.offer.push_back(~test_key);
   u_key.delay_cycles = 5;
   for (int i = 0; i < 256; i++) pool.push_back(rand_la());
   rnd_traffic(pool, 600);
   wait_idle();
-  if (keys_taken.size() != 1) fail("a second key was taken in a build without transitions");
+  if (keys_taken.size() != 1) fail("a second key was taken while CTRL.REKEY_EN was 0");
   apb_rd(REG_STATUS, status);
   if (status[4] || !status[0]) fail($sformatf("STATUS %08x after the first key", status));
   finish_test("key_delay");
