@@ -714,7 +714,7 @@ module bslc_tb #(
     tw = (WBTS + 17 + 288) * q1 + l;
     tl = (tr > tw ? tr : tw) + 64 + tr;
     to = 10 * (tl + 16);
-    return 17 * (19 * to + (32 + 26) * (tl + 16) + 128 * 64 + 256);
+    return 32 * (19 * to + (32 + 26) * (tl + 16) + 128 * 64 + 33 * 256 + 256);
   endfunction
 
   // BLOCK CONTROL

@@ -102,7 +102,7 @@ for result in "$build"/results/*; do
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
     echo "PASS    $name ($secs)"
-  elif [ -f "$known" ] && grep -q "^$name\b" "$known"; then
+  elif [ -f "$known" ] && grep -qE "^${name}([[:space:]]|$)" "$known"; then
     known_failed=$((known_failed + 1))
     echo "KNOWN   $name ($verdict, $secs) listed in $known"
   else
