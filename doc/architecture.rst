@@ -48,7 +48,7 @@ Units
    * - IDF
      - ``bslc_idf``, ``bslc_idf_cipher``
      - Yes. Both key slots are built, and the next-key slot is used only
-       during transitions, which this build lacks.
+       during transitions.
    * - Slice control (tag pipeline, hazards, MSHRs, victim selection)
      - ``bslc_sctl_*``
      - Yes, skewed build.
@@ -67,8 +67,8 @@ Units
        ``bslc_regs_cnt``
      - Yes. Maintenance starts are refused.
    * - Rekey and relocation engine
-     - 
-     - Not yet.
+     - ``bslc_sctl_reloc``, ``bslc_sdat_swap``
+     - Yes, skewed build.
    * - Decoupled arrays, global eviction, data-location locks
      - 
      - Not yet.

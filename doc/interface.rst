@@ -623,8 +623,11 @@ in bank ``b`` uses
 
    row_b = (old_b >= P) ? old_b : new_b
 
-Rows below ``P`` have been relocated. A tag entry records in its epoch bit
-the slot whose key produced its row. When the transition ends the next key
+Rows below ``P`` have been relocated. ``P`` starts at 0 when the transition
+starts and steps by one row at a time, one row per ``RELOC_PERIOD`` demand
+line requests that reach the slice, so a slice without traffic does not move
+its pointer. A tag entry records in its epoch bit the slot whose key produced
+its row. When the transition ends the next key
 becomes current, ``STATUS.EPOCH`` flips and ``P`` no longer applies.
 
 A line can sit only at the row of its bank that a lookup of its address

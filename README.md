@@ -30,20 +30,31 @@ one interrupt reports errors.
   burst type, narrow and unaligned transfers, and same-ID order kept across
   slices by a 128-line reorder buffer.
 - Device and Normal non-cacheable traffic passes through in order on the
-  port's own downstream master, with writes stored and forwarded.
+  port's own downstream master, with writes stored and forwarded and reads
+  returned through their own 256-beat buffer, which takes turns with the
+  reorder buffer at the R output.
 - Skewed build: 16 one-way tag banks of 1,024 rows per slice, indexed by a
-  keyed 64-bit Feistel permutation in three pipeline stages. Each slice has
-  two key slots, and this build indexes with the first key only, because
-  rekeying is not built yet.
+  keyed 64-bit Feistel permutation in three pipeline stages, with two key
+  slots per slice.
+- Rekeying under live traffic. A new key from the key port starts a
+  transition, and each slice moves its lines row by row to their new-key
+  rows, one row per `RELOC_PERIOD` demand accesses, through 16 relocation
+  trackers and a 16-line swap buffer that merges writes to lines in motion.
 - A nine-stage tag pipeline with SECDED-protected tags, per-bank RAW checks,
-  line and location locks held by 64 MSHRs and 64 writeback trackers, and a
-  32-entry retry structure that replays only conflicting requests.
+  line and location locks held by 64 MSHRs, 64 writeback trackers and the
+  relocation trackers, and a 32-entry retry structure that replays only
+  conflicting requests.
 - (72,64) SECDED on the data array, refetch of clean lines with uncorrectable
-  errors, SLVERR and a poisoned-line table for dirty ones.
+  errors, SLVERR and a poisoned-line table for dirty ones, and a per-slice
+  lost-data flag that answers misses with SLVERR when a lost dirty line
+  cannot be recorded.
 - Random victim selection from a keyed generator, preferring invalid ways,
   with per-partition caps.
 - Per-partition weighted arbitration in the crossbar, per-partition hit, miss
-  and occupancy counters, an ECC log and a maskable interrupt.
+  and occupancy counters, an ECC log that counts every error of every slice,
+  and a maskable interrupt with seven causes.
+- A C header for software, `sw/include/bslc_regs.h`, generated with the
+  register include of the RTL from one table (`scripts/regmap.csv`).
 
 ## Build and test
 
@@ -56,10 +67,12 @@ make lint test elab
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build, with the waivers in `rtl/lint/` |
-| `make test` | every test in `dv/tests.list` in the simulator, and a check that the committed IDF vectors match their generator |
+| `make test` | every test in `dv/tests.list` in the simulator, a check that the committed IDF vectors and register include files match their generators, and a check of the C register header against the specification's register map |
 | `make elab` | a whole-design read by synthesis that refuses latches, combinational loops, and undriven or multiply driven nets |
 | `make perf` | the performance measurements in `dv/perf.list` |
 | `make model` | the Murphi protocol models in `model/` (needs the `rumur` package, outside CI) |
+| `make verilator` | the top-level tests in Verilator, both tops (outside CI, slow to build) |
+| `make synth`, `make synth-slice`, `make pnr` | synthesis of the whole design or of one 128 KiB slice, and its layout (outside CI) |
 
 The tools behind these targets, their versions, and which tool runs each step
 are listed in `tools/README.rst`.
@@ -76,29 +89,30 @@ are listed in `tools/README.rst`.
 ## Measured results
 
 The simulator figures come from the testbench against its memory model with a
-100-cycle read latency. Every test in `make test` passes (79 tests), and the
+100-cycle read latency. Every test in `make test` passes (136 tests), and the
 performance tests there fail when a target is missed.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Unloaded read hit, AR handshake to first R beat | at most 24 cycles | 23 cycles | `make perf` (`lat_rd_hit`) |
-| Read-hit bandwidth, four ports with 16 single-line reads outstanding, half-cache working set | at least 115.2 bytes/cycle (90% of 128) | 127.7 bytes/cycle | `make perf` (`perf_rd_hit`) |
-| Streaming misses with dirty writebacks, least busy downstream R channel | at least 85% | 97.2% | `make perf` (`perf_stream`) |
-| The same with a 140-cycle write latency (reported only) | none | 89.1% | `make perf` (`perf_stream_wlat140`) |
-| Relocation cost against rekeying off | at most 3 points | not measured, relocation is not built | none |
+| Read-hit bandwidth, four ports with 16 single-line reads outstanding, half-cache working set | at least 115.2 bytes/cycle (90% of 128) | 127.6 bytes/cycle | `make perf` (`perf_rd_hit`) |
+| Streaming misses with dirty writebacks, least busy downstream R channel, rekeying off | at least 85% | 88.7% | `make perf` (`perf_stream`) |
+| The same with a 140-cycle write latency (reported only) | none | 92.2% | `make perf` (`perf_stream_wlat140`) |
+| The same with rekeying on (reported only) | none | 80.0% | `make perf` (`perf_stream_rekey`) |
+| Relocation cost at one row per 64 accesses, against rekeying off | at most 3 points of 128 bytes/cycle | 1.93 points (125.3 against 127.8 bytes/cycle) | `make perf` (`perf_reloc`) |
 | Tag pipeline, slice-control read hits | one op per cycle | 0.899 ops/cycle, every lost cycle a RAW wait (461 of 4,447) | `make test` (`sctl_perf`) |
 | Data pipeline, read hits | one op per cycle | 0.998 ops/cycle | `make test` (`sdat_perf_s1`) |
-| Synthesis of the whole design, slow corner, 3.125 ns | met | 1,048,734 cells (230,217 registers), 2.06 mm2; met by 97 ps under the layout estimate, -192 ps by ideal-clock path reports | `make synth` |
-| Layout of one slice at 128 KiB with the ASAP7 macros | every net routed, no DRC violation, no negative slack | 237,402 cells and 76 macros on 0.207 mm2, 0 violations; slow corner setup +403.8 ps and hold +38.9 ps, fast corner setup +1,320.8 ps and hold +13.2 ps | `make pnr` |
-| Protocol models | no error, no deadlock | no error; 1,846,478 and 267,884 states | `make model` |
+| Synthesis of one slice at 128 KiB, slow corner, 3.125 ns | met | 277,741 cells (60,448 registers); met by 18 ps under the layout estimate, -43 ps by ideal-clock path reports | `make synth-slice` |
+| Protocol models | no error, no deadlock | no error; 636,402 and 481,758 states | `make model` |
 
-No equivalence check, gate-level simulation, coverage measurement or formal
-proof has been run yet.
+The whole-design synthesis (`make synth`) and the slice layout (`make pnr`)
+were last run before relocation was added, and their figures no longer stand
+for this design. No equivalence check, gate-level simulation, coverage
+measurement or formal proof has been run yet.
 
 ## Known issues
 
 Every known issue, missed target and feature not yet built is listed, a line
 and a reason each, in `dv/known_issues.list`. The main ones are that the
-relocation engine, the decoupled build and the maintenance engine are not
-built yet, so after the first key the key port refuses further keys and every
-maintenance start is refused.
+decoupled build and the maintenance engine are not built yet, so only the
+skewed build ships and every maintenance start is refused.
