@@ -1667,7 +1667,9 @@ not affect it.
 
 An accepted start clears ``DONE``, ``REJECTED``, ``WB_ERROR`` and
 ``SLICE_DONE`` and sets ``BUSY``. The operation completes when every slice
-has finished and every writeback it caused has its B. Then ``BUSY`` falls,
+has finished and every writeback it caused has its B. It progresses under
+any demand load, because each slice gives it at least one tag-pipeline slot
+in every 16 cycles while it has work. Then ``BUSY`` falls,
 ``DONE`` is set and ``IRQ_STATUS.MNT_DONE`` is set.
 
 .. list-table:: ``ECC_INFO``
