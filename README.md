@@ -102,12 +102,12 @@ performance tests there fail when a target is missed.
 | Relocation cost at one row per 64 accesses, against rekeying off | at most 3 points of 128 bytes/cycle | 1.93 points (125.3 against 127.8 bytes/cycle) | `make perf` (`perf_reloc`) |
 | Tag pipeline, slice-control read hits | one op per cycle | 0.899 ops/cycle, every lost cycle a RAW wait (461 of 4,447) | `make test` (`sctl_perf`) |
 | Data pipeline, read hits | one op per cycle | 0.998 ops/cycle | `make test` (`sdat_perf_s1`) |
+| Synthesis of the whole design, slow corner, 3.125 ns | met | 1,308,659 cells (287,589 registers); met by 11 ps under the layout estimate, -331 ps by ideal-clock path reports (worst in the port's R turn mask) | `make synth` |
 | Synthesis of one slice at 128 KiB, slow corner, 3.125 ns | met | 277,741 cells (60,448 registers); met by 18 ps under the layout estimate, -43 ps by ideal-clock path reports | `make synth-slice` |
 | Protocol models | no error, no deadlock | no error; 636,402 and 481,758 states | `make model` |
 
-The whole-design synthesis (`make synth`) and the slice layout (`make pnr`)
-were last run before relocation was added, and their figures no longer stand
-for this design. No equivalence check, gate-level simulation, coverage
+The slice layout (`make pnr`) was last run before relocation was added, and
+its figures no longer stand for this design. No equivalence check, gate-level simulation, coverage
 measurement or formal proof has been run yet.
 
 ## Known issues
