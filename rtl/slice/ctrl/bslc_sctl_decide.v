@@ -9,7 +9,7 @@ module bslc_sctl_decide #(
 
     // S7 op
     input                lk_valid_s7,
-    input [        71:0] lk_op_s7,
+    input [       103:0] lk_op_s7,
     input [16*ROW_W-1:0] lk_rows_s7,
     input [        15:0] lk_epoch_s7,
     input [        15:0] lk_fixed_s7,

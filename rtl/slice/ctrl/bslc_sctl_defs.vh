@@ -15,8 +15,22 @@ localparam SCTL_OP_REF_W       = 6;
 localparam SCTL_OP_SRC_LSB     = 60;
 localparam SCTL_OP_ROW_LSB     = 62;  // captured row of a relocation op
 localparam SCTL_OP_ROW_W       = 10;
-localparam SCTL_OP_W           = 72;
+localparam SCTL_OP_SUB_LSB     = 72;  // kind of a pass
+localparam SCTL_OP_SUB_W       = 3;
+localparam SCTL_OP_DENT_LSB    = 75;  // data entry, decoupled build
+localparam SCTL_OP_DENT_W      = 14;
+localparam SCTL_OP_AUX_LSB     = 89;  // own tag location of an evict pass, bank of an entry step
+localparam SCTL_OP_AUX_W       = 15;
+localparam SCTL_OP_W           = 104;
 localparam SCTL_OP_CAPTURE_BIT = SCTL_OP_REF_LSB + 4;  // of a relocation op
+
+// PASS KINDS
+localparam [2:0] SCTL_PASS_INVAL     = 3'd0;  // invalidate after a failed fill, from an MSHR
+localparam [2:0] SCTL_PASS_EVICT     = 3'd1;  // owner eviction of a drawn data entry, from an MSHR
+localparam [2:0] SCTL_PASS_REDIRTY   = 3'd2;  // failed clean writeback, from a writeback tracker
+localparam [2:0] SCTL_PASS_MNT_LINE  = 3'd3;  // maintenance lookup of one line address
+localparam [2:0] SCTL_PASS_MNT_ROW   = 3'd4;  // maintenance read of one row of every bank
+localparam [2:0] SCTL_PASS_MNT_ENTRY = 3'd5;  // maintenance step on one entry of a walked row
 
 // INPUT FIFO ENTRY
 localparam SCTL_IN_W = 54;            // request, write slot, full-line flag

@@ -59,7 +59,7 @@ module bslc_sctl_issue #(
     output        take_demand,
     output        take_reloc,
     output        take_any,
-    output [71:0] op_s0,
+    output [103:0] op_s0,
     output [31:0] tag_s0
 );
 

@@ -3,7 +3,7 @@ module bslc_sctl_lookup #(
     parameter ROW_W = 10
 ) (
     // S7 op and tag entries
-    input [        71:0] lk_op_s7,
+    input [       103:0] lk_op_s7,
     input [16*ROW_W-1:0] lk_rows_s7,
     input [        15:0] lk_epoch_s7,
     input [        15:0] lk_fixed_s7,  // banks whose row the op fixed at I3

@@ -7,7 +7,7 @@ module bslc_sctl_pipe #(
 
     // S0 op
     input         take_any,
-    input  [71:0] op_s0,
+    input  [103:0] op_s0,
     input  [31:0] tag_s0,
 
     // keys and relocation pointer
@@ -27,10 +27,10 @@ module bslc_sctl_pipe #(
     output              v_s5,
     output              v_s6,
     output              v_s7,
-    output [      71:0] op_s4,
-    output [      71:0] op_s5,
-    output [      71:0] op_s6,
-    output [      71:0] op_s7,
+    output [     103:0] op_s4,
+    output [     103:0] op_s5,
+    output [     103:0] op_s6,
+    output [     103:0] op_s7,
     output [16*ROW_W-1:0] rows_s4,
     output [16*ROW_W-1:0] rows_s5,
     output [16*ROW_W-1:0] rows_s6,
