@@ -84,8 +84,25 @@ module bslc_port_chk (
     input logic       ptb_read,
     input logic [7:0] ptb_raddr,
     input logic [3:0] voq_req_full,
-    input logic [3:0] voq_push
+    input logic [3:0] voq_push,
+
+    // read control
+    input logic         rd_cur_valid,
+    input logic         rd_cur_ready,
+    input logic         rd_cur_pass,
+    input logic [  6:0] rd_cur_slot,
+    input logic         rd_cur_half,
+    input logic [127:0] rob_filled,
+    input logic [255:0] ptb_filled
 );
+
+  // READ CONTROL
+  // The registered readiness of the current line must agree with the fill
+  // state of the buffers, or a beat could leave before its data.
+  a_cur_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_cur_valid |->
+      rd_cur_ready == (rd_cur_pass ? ptb_filled[{rd_cur_slot, rd_cur_half}] : rob_filled[rd_cur_slot]))
+  else $error("%m: current read line readiness disagrees with the buffer fill state");
 
   // UPSTREAM AXI RULES
   a_rvalid_hold :
@@ -541,5 +558,12 @@ bind bslc_port bslc_port_chk u_port_chk (
       u_voq.g_slice[2].u_req.push,
       u_voq.g_slice[1].u_req.push,
       u_voq.g_slice[0].u_req.push
-    })
+    }),
+    .rd_cur_valid(u_rd_ctl.cur_valid_q),
+    .rd_cur_ready(u_rd_ctl.cur_ready_q),
+    .rd_cur_pass(u_rd_ctl.cur_pass_q),
+    .rd_cur_slot(u_rd_ctl.cur_slot_q),
+    .rd_cur_half(u_rd_ctl.cur_half_q),
+    .rob_filled(rob_filled),
+    .ptb_filled(ptb_filled)
 );

@@ -158,7 +158,11 @@ module bslc_port_rd_ctl (
   reg next_half_q;
 
   // BEAT ISSUE
-  wire cur_ready_now = cur_pass_q ? ptb_filled[{cur_slot_q, cur_half_q}] : rob_filled[cur_slot_q];
+  // The fill state of the current line comes from a flop that follows the
+  // buffers, because a lookup by cur_slot_q ahead of the issue decision was
+  // the longest path of the port.
+  reg cur_ready_q;
+  wire cur_ready_now = cur_ready_q;
   wire cur_issue = cur_valid_q && cur_ready_now && rob_iss_credit;
   wire cur_last = cur_left_q == 8'd0;
 
@@ -419,6 +423,33 @@ module bslc_port_rd_ctl (
   wire swap_fill_hit = (!cur_pass_q && rob_lfill_valid && (rob_lfill_slot == cur_slot_q)) ||
       (cur_pass_q && ptb_bfill_valid && (ptb_bfill_slot == cur_slot_q) &&
        (ptb_bfill_half == cur_half_q));
+
+  // CURRENT LINE READINESS
+  // A table entry's ready bit tracks the line at its own slot, so a loaded
+  // entry brings its state along. An issue that leaves the line looks up the
+  // slot or half line after it, and a fill in this cycle counts at once.
+  wire [N-1:0] tbl_ready_now = tbl_ready_q | tbl_fill_hit;
+  wire [6:0] cur_adv_slot = cur_slot_q + 7'd1;
+  wire [7:0] cur_adv_beat = {cur_slot_q, cur_half_q} + 8'd1;
+  wire cur_adv_rob = rob_filled[cur_adv_slot] ||
+      (rob_lfill_valid && (rob_lfill_slot == cur_adv_slot));
+  wire cur_adv_ptb = ptb_filled[cur_adv_beat] ||
+      (ptb_bfill_valid && ({ptb_bfill_slot, ptb_bfill_half} == cur_adv_beat));
+  wire cur_advance = cur_issue && (cur_pass_q || cur_end_line);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_ready_q <= 1'b0;
+    end else if (cur_take_next) begin
+      cur_ready_q <= tbl_ready_now[next_idx_q];
+    end else if (cur_take_arb) begin
+      cur_ready_q <= tbl_ready_now[arb_idx];
+    end else if (cur_advance) begin
+      cur_ready_q <= cur_pass_q ? cur_adv_ptb : cur_adv_rob;
+    end else begin
+      cur_ready_q <= cur_ready_q || swap_fill_hit;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
