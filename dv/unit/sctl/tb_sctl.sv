@@ -310,6 +310,12 @@ module tb_sctl_harness #(
   longint        last_commit_cycle = 0;
   longint        first_commit_cycle = -1;
 
+  // Fill latencies set per line, taken in order by its fetches, and the
+  // cycles of each line's fill completions and commits.
+  int            fill_lat_line           [logic   [31:0]] [   $];
+  longint        fill_done_at            [logic   [31:0]] [   $];
+  longint        commit_at               [logic   [31:0]] [   $];
+
   task automatic fail(string msg);
     errors++;
     $error("[%0d] %s", cycle, msg);
@@ -578,6 +584,7 @@ module tb_sctl_harness #(
       mshr_m[mshr].row = loc_row(fetch_loc);
     end
     victim_pending = 1'b0;
+    commit_at[r.tag].push_back(cycle);
     committed++;
     if (first_commit_cycle < 0) first_commit_cycle = cycle;
     last_commit_cycle = cycle;
@@ -698,6 +705,8 @@ module tb_sctl_harness #(
         f.t_ready = cycle + $urandom_range(fill_lat_max, fill_lat_min);
         f.seq = dop_enq;
         f.resp = (force_fill_fail || $urandom_range(99) < fill_fail_percent) ? 2'd2 : 2'd0;
+        if (fill_lat_line.exists(sctl_fetch_tag) && fill_lat_line[sctl_fetch_tag].size() > 0)
+          f.t_ready = cycle + fill_lat_line[sctl_fetch_tag].pop_front();
         fetches.push_back(f);
       end
       for (int i = 0; i < fetches.size(); i++) begin
@@ -706,6 +715,7 @@ module tb_sctl_harness #(
           sdat_mshr_done <= 1'b1;
           sdat_mshr_done_idx <= 6'(m);
           sdat_mshr_done_resp <= fetches[i].resp;
+          fill_done_at[mshr_m[m].tag].push_back(cycle);
           if (fetches[i].resp != 0 && mshr_m[m].install) begin
             automatic logic [31:0] tag = mshr_m[m].tag;
             fill_fail_count++;
@@ -1231,6 +1241,133 @@ module tb_sctl_harness #(
       fail("tag pipeline below 0.5 ops per cycle");
   endtask
 
+  // RETRY HOLDER GENERATIONS
+  // Every MSHR but one is held by slow fills, so the MSHR that the fill of x
+  // frees goes straight to the demand miss behind it. The replay of x that
+  // waited for that MSHR must see the new generation and replay at the next
+  // free MSHR, which the first demand miss frees after its 100-cycle fill.
+  task automatic run_retry_gen_mshr();
+    logic [31:0] x = 32'h0010_0000;
+    int          m = -1;
+    logic [ 1:0] gen_x = 2'd0;
+    bit          reused = 1'b0;
+    int          n = 0;
+    pop_percent  = 100;
+    send_percent = 100;
+    fill_lat_line[x].push_back(300);
+    enqueue(0, 1, 0, 4'd1, x);
+    enqueue(0, 1, 0, 4'd1, x);
+    for (int i = 0; i < MSHRS - 1; i++) begin
+      fill_lat_line[32'h0011_0000+32'(i)].push_back(3000);
+      enqueue(0, 1, 0, 4'd1, 32'h0011_0000 + 32'(i));
+    end
+    for (int i = 0; i < 40; i++) begin
+      fill_lat_line[32'h0012_0000+32'(i)].push_back(100);
+      enqueue(0, 1, 0, 4'd1, 32'h0012_0000 + 32'(i));
+    end
+
+    while (!fill_done_at.exists(x) && n < 5000) begin
+      if (m < 0) begin
+        for (int k = 0; k < MSHRS; k++) begin
+          if (mshr_m[k].valid && mshr_m[k].tag == x) begin
+            m = k;
+            gen_x = dut.mshr_gen[2*k+:2];
+          end
+        end
+      end
+      @(posedge clk);
+      n++;
+    end
+    if (m < 0 || !fill_done_at.exists(x)) begin
+      fail("the fill of x did not complete");
+      return;
+    end
+
+    n = 0;
+    while ((!commit_at.exists(x) || commit_at[x].size() < 2) && n < 20000) begin
+      if (dut.mshr_valid[m] && dut.mshr_gen[2*m+:2] != gen_x) reused = 1'b1;
+      @(posedge clk);
+      n++;
+    end
+    if (!commit_at.exists(x) || commit_at[x].size() < 2) begin
+      fail("the replay of x did not commit");
+    end else begin
+      $display("STATS replay of x committed %0d cycles after its MSHR was freed",
+               commit_at[x][1] - fill_done_at[x][0]);
+      if (commit_at[x][1] - fill_done_at[x][0] > 400)
+        fail($sformatf("replay of x waited %0d cycles for a freed MSHR",
+                       commit_at[x][1] - fill_done_at[x][0]));
+    end
+    if (!reused) fail("the MSHR of x was not allocated again while the replay waited");
+  endtask
+
+  // Every MSHR but one is held by slow fills. A non-allocating read of x
+  // holds x, a read e1 of x waits for it and a read e2 of x waits for e1.
+  // When the first read finishes, e1 takes one free MSHR and a read e3 of a
+  // held line z takes the other right behind it. e3 shares a row with x, so
+  // it waits out e1 at S4 and picks the retry slot that e1 leaves while e2
+  // still waits for an MSHR. e2 must then replay at e3's returned MSHR, not
+  // wait for e3. The slot reuse needs e3 to leave S0 in the cycle after e1,
+  // so the arrival of e3 is swept over eight offsets.
+  task automatic run_retry_gen_entry();
+    int reuse_cycles = 0;
+    pop_percent  = 100;
+    send_percent = 100;
+    for (int d = 0; d < 8; d++) begin
+      logic [31:0] x = 32'h0020_0000 + 32'(d << 12);
+      logic [31:0] z = x + 32'h100;
+      logic [31:0] blocker[$];
+      int          n = 0;
+      while (rows_apart(z, x)) z++;
+      blocker.push_back(z);
+      for (int i = 1; i < MSHRS - 2; i++) blocker.push_back(x + 32'h800 + 32'(i));
+      fill_lat_line[x].push_back(200);
+      fill_lat_line[x].push_back(60);
+      foreach (blocker[i]) fill_lat_line[blocker[i]].push_back(1500);
+      enqueue(0, 0, 0, 4'd2, x);
+      enqueue(0, 1, 0, 4'd2, x);
+      enqueue(0, 1, 0, 4'd2, x);
+      foreach (blocker[i]) enqueue(0, 1, 0, 4'd2, blocker[i]);
+
+      while (!fill_done_at.exists(x) && n < 5000) begin
+        @(posedge clk);
+        n++;
+      end
+      if (!fill_done_at.exists(x)) begin
+        fail($sformatf("offset %0d: the non-allocating read of x did not complete", d));
+        return;
+      end
+      repeat (d) @(posedge clk);
+      enqueue(0, 1, 0, 4'd2, z);
+
+      n = 0;
+      while ((!commit_at.exists(x) || commit_at[x].size() < 3) && n < 20000) begin
+        for (int i = 0; i < RETRY_DEPTH; i++) begin
+          automatic int h = int'(dut.u_retry.retry_hold_idx_q[i][4:0]);
+          if (dut.u_retry.retry_valid_q[i] && !dut.u_retry.retry_inflight_q[i] &&
+              dut.u_retry.retry_hold_kind_q[i] == 3'd3 && dut.u_retry.retry_valid_q[h] &&
+              !dut.u_retry.retry_inflight_q[h] &&
+              dut.u_retry.retry_gen_q[h] != dut.u_retry.retry_hold_gen_q[i])
+            reuse_cycles++;
+        end
+        @(posedge clk);
+        n++;
+      end
+      if (!commit_at.exists(x) || commit_at[x].size() < 3) begin
+        fail($sformatf("offset %0d: the reads of x did not commit", d));
+      end else begin
+        $display("STATS offset %0d: e2 committed %0d cycles after e1", d,
+                 commit_at[x][2] - commit_at[x][1]);
+        if (commit_at[x][2] - commit_at[x][1] > 300)
+          fail($sformatf("offset %0d: e2 committed %0d cycles after e1", d,
+                         commit_at[x][2] - commit_at[x][1]));
+      end
+      wait_idle();
+    end
+    $display("STATS %0d cycles with a waiting replay behind a reused retry slot", reuse_cycles);
+    if (reuse_cycles == 0) fail("no waiting replay saw its older entry's slot taken by a new entry");
+  endtask
+
   // MAIN
   string test_name;
 
@@ -1302,6 +1439,10 @@ module tb_sctl_harness #(
       if (resets != 1) fail("reset did not happen");
     end else if (TEST == "perf") begin
       run_perf();
+    end else if (TEST == "retry_gen_mshr") begin
+      run_retry_gen_mshr();
+    end else if (TEST == "retry_gen_entry") begin
+      run_retry_gen_entry();
     end else begin
       fail($sformatf("unknown test %s", TEST));
     end
@@ -1357,5 +1498,19 @@ module tb_sctl_perf;
   tb_sctl_harness #(
       .ROWS(1024),
       .TEST("perf")
+  ) u_harness ();
+endmodule
+
+module tb_sctl_retry_gen_mshr;
+  tb_sctl_harness #(
+      .ROWS(1024),
+      .TEST("retry_gen_mshr")
+  ) u_harness ();
+endmodule
+
+module tb_sctl_retry_gen_entry;
+  tb_sctl_harness #(
+      .ROWS(1024),
+      .TEST("retry_gen_entry")
   ) u_harness ();
 endmodule
