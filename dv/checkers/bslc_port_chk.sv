@@ -93,7 +93,15 @@ module bslc_port_chk (
     input logic [  6:0] rd_cur_slot,
     input logic         rd_cur_half,
     input logic [127:0] rob_filled,
-    input logic [255:0] ptb_filled
+    input logic [255:0] ptb_filled,
+    input logic [  4:0] rd_cur_idx,
+    input logic         rd_next_valid,
+    input logic [  4:0] rd_next_idx,
+    input logic [ 31:0] rd_cur_sel,
+    input logic [ 31:0] rd_next_sel,
+    input logic [ 31:0] rd_pt_prev_current,
+    input logic [  4:0] rd_pt_prev          [32],
+    input logic [ 31:0] rd_tbl_valid
 );
 
   // READ CONTROL
@@ -103,6 +111,26 @@ module bslc_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rd_cur_valid |->
       rd_cur_ready == (rd_cur_pass ? ptb_filled[{rd_cur_slot, rd_cur_half}] : rob_filled[rd_cur_slot]))
   else $error("%m: current read line readiness disagrees with the buffer fill state");
+
+  // The one-hot copies of the current and next entries, and the registered
+  // match of each table entry's pass-through predecessor, follow the indices.
+  logic [31:0] pt_prev_current_ref;
+  always_comb begin
+    for (int i = 0; i < 32; i++) begin
+      pt_prev_current_ref[i] = rd_cur_valid && rd_cur_pass && (rd_cur_idx == rd_pt_prev[i]);
+    end
+  end
+
+  a_cur_sel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_cur_sel == (rd_cur_valid ? (32'd1 << rd_cur_idx) : 32'd0) &&
+      rd_next_sel == (rd_next_valid ? (32'd1 << rd_next_idx) : 32'd0))
+  else $error("%m: one-hot current or next read entry disagrees with its index");
+
+  a_pt_prev_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((rd_pt_prev_current ^ pt_prev_current_ref) & rd_tbl_valid) == 32'd0)
+  else $error("%m: registered pass-through predecessor match disagrees with the current entry");
 
   // UPSTREAM AXI RULES
   a_rvalid_hold :
@@ -565,5 +593,13 @@ bind bslc_port bslc_port_chk u_port_chk (
     .rd_cur_slot(u_rd_ctl.cur_slot_q),
     .rd_cur_half(u_rd_ctl.cur_half_q),
     .rob_filled(rob_filled),
-    .ptb_filled(ptb_filled)
+    .ptb_filled(ptb_filled),
+    .rd_cur_idx(u_rd_ctl.cur_idx_q),
+    .rd_next_valid(u_rd_ctl.next_valid_q),
+    .rd_next_idx(u_rd_ctl.next_idx_q),
+    .rd_cur_sel(u_rd_ctl.cur_sel_q),
+    .rd_next_sel(u_rd_ctl.next_sel_q),
+    .rd_pt_prev_current(u_rd_ctl.pt_prev_current_q),
+    .rd_pt_prev(u_rd_ctl.tbl_pt_prev_q),
+    .rd_tbl_valid(u_rd_ctl.tbl_valid_q)
 );

@@ -208,13 +208,7 @@ module bslc_port_rd_ctl (
   reg [4:0] pt_tail_q;  // the youngest one
   reg [N-1:0] tbl_pt_wait_q;
   reg [4:0] tbl_pt_prev_q[0:N-1];
-  reg [N-1:0] pt_prev_current;
-
-  always @(*) begin
-    for (i = 0; i < N; i = i + 1) begin
-      pt_prev_current[i] = cur_valid_q && cur_pass_q && (cur_idx_q == tbl_pt_prev_q[i]);
-    end
-  end
+  reg [N-1:0] pt_prev_current_q;  // the read ahead of the entry is current
 
   wire pt_tail_retire = cur_retire && cur_pass_q && (cur_idx_q == pt_tail_q);
 
@@ -230,13 +224,16 @@ module bslc_port_rd_ctl (
     end
   end
 
+  // The current and next entries are also held one-hot, so that the
+  // candidate set is built from flops without an index compare.
+  reg [N-1:0] cur_sel_q;
+  reg [N-1:0] next_sel_q;
   reg [N-1:0] arb_base;
 
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      arb_base[i] = tbl_valid_q[i] && tbl_reserved_q[i] && !tbl_has_prev_q[i] &&
-          !(cur_valid_q && (cur_idx_q == i[4:0])) && !(next_valid_q && (next_idx_q == i[4:0])) &&
-          (!tbl_pt_wait_q[i] || pt_prev_current[i]);
+      arb_base[i] = tbl_valid_q[i] && tbl_reserved_q[i] && !tbl_has_prev_q[i] && !cur_sel_q[i] &&
+          !next_sel_q[i] && (!tbl_pt_wait_q[i] || pt_prev_current_q[i]);
     end
   end
 
@@ -337,25 +334,67 @@ module bslc_port_rd_ctl (
   wire        arb_half = tbl_half_q[arb_idx];
 
   wire        cur_load = cur_take_next || cur_take_arb;
+  wire [N-1:0] arb_sel = {{(N - 1) {1'b0}}, 1'b1} << arb_idx;
+
+  // CURRENT ENTRY NEXT CYCLE
+  // The pass-through wait of every entry is matched against the entry that
+  // will be current in the next cycle and registered.
+  reg          cur_next_pass;
+  reg  [  4:0] cur_next_idx;
+  reg  [N-1:0] pt_prev_next_current;
+
+  always @(*) begin
+    if (cur_take_next) begin
+      cur_next_pass = next_pass_q;
+      cur_next_idx  = next_idx_q;
+    end else if (cur_take_arb) begin
+      cur_next_pass = arb_pass;
+      cur_next_idx  = arb_idx;
+    end else begin
+      cur_next_pass = cur_valid_q && !cur_retire && cur_pass_q;
+      cur_next_idx  = cur_idx_q;
+    end
+  end
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      pt_prev_next_current[i] = cur_next_pass &&
+          (cur_next_idx == ((rdc_accept && (tbl_free_idx == i[4:0])) ? pt_tail_q : tbl_pt_prev_q[i]));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pt_prev_current_q <= {N{1'b0}};
+    end else begin
+      pt_prev_current_q <= pt_prev_next_current;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid_q  <= 1'b0;
       cur_fresh_q  <= 1'b0;
+      cur_sel_q    <= {N{1'b0}};
       next_valid_q <= 1'b0;
+      next_sel_q   <= {N{1'b0}};
     end else begin
       if (cur_load) begin
         cur_valid_q <= 1'b1;
         cur_fresh_q <= 1'b1;
+        cur_sel_q   <= cur_take_next ? next_sel_q : arb_sel;
       end else if (cur_retire) begin
         cur_valid_q <= 1'b0;
+        cur_sel_q   <= {N{1'b0}};
       end else if (cur_issue) begin
         cur_fresh_q <= cur_end_line;
       end
       if (next_fill) begin
         next_valid_q <= 1'b1;
+        next_sel_q   <= arb_sel;
       end else if (cur_take_next) begin
         next_valid_q <= 1'b0;
+        next_sel_q   <= {N{1'b0}};
       end
     end
   end
