@@ -118,10 +118,13 @@ module bslc_sctl_retry #(
   // lock of the same generation, but an older entry whose replay has just
   // failed waits again, so that case is also tested on current state. This
   // keeps a younger replay of the line from issuing ahead of the older one.
+  // The head that S0 takes in this cycle is no candidate for the next one.
+  reg  [      4:0] head_slot_q;
+  wire [DEPTH-1:0] retry_taken = retry_sel_take ? (RETRY_ONE << head_slot_q) : {DEPTH{1'b0}};
   wire [DEPTH-1:0] retry_ready = retry_ready_q & retry_valid_q & ~retry_inflight_q &
-      ~retry_entry_held;
-  reg [DEPTH-1:0] retry_oldest;
-  reg [4:0] retry_sel_slot_c;
+      ~retry_entry_held & ~retry_taken;
+  reg  [DEPTH-1:0] retry_oldest;
+  reg  [      4:0] retry_sel_slot_c;
   always @* begin
     retry_sel_slot_c = 5'd0;
     for (i = 0; i < DEPTH; i = i + 1) begin
@@ -132,11 +135,44 @@ module bslc_sctl_retry #(
     end
   end
 
-  assign retry_sel_valid = |retry_ready;
-  assign retry_sel_slot  = retry_sel_slot_c;
-  assign retry_sel_req   = retry_req_q[retry_sel_slot_c];
-  assign retry_sel_wslot = retry_wslot_q[retry_sel_slot_c];
-  assign retry_sel_wfull = retry_wfull_q[retry_sel_slot_c];
+  // REPLAY HEAD
+  // The oldest ready entry is registered with its request, so that S0 and the
+  // IDF behind it start from flops. An older entry of the same line whose
+  // replay failed in the meantime blocks the head for a cycle, as above.
+  reg        head_valid_q;
+  reg [47:0] head_req_q;
+  reg [ 4:0] head_wslot_q;
+  reg        head_wfull_q;
+  reg        head_on_entry_q;
+  reg [ 4:0] head_holder_q;
+  reg [ 1:0] head_holder_gen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else begin
+      head_valid_q <= |retry_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    head_slot_q       <= retry_sel_slot_c;
+    head_req_q        <= retry_req_q[retry_sel_slot_c];
+    head_wslot_q      <= retry_wslot_q[retry_sel_slot_c];
+    head_wfull_q      <= retry_wfull_q[retry_sel_slot_c];
+    head_on_entry_q   <= (retry_hold_kind_q[retry_sel_slot_c] == SCTL_HOLD_ENTRY);
+    head_holder_q     <= retry_hold_idx_q[retry_sel_slot_c][4:0];
+    head_holder_gen_q <= retry_hold_gen_q[retry_sel_slot_c];
+  end
+
+  wire head_blocked = head_on_entry_q && retry_valid_q[head_holder_q] &&
+      !retry_inflight_q[head_holder_q] && (retry_gen_q[head_holder_q] == head_holder_gen_q);
+
+  assign retry_sel_valid = head_valid_q && !head_blocked;
+  assign retry_sel_slot  = head_slot_q;
+  assign retry_sel_req   = head_req_q;
+  assign retry_sel_wslot = head_wslot_q;
+  assign retry_sel_wfull = head_wfull_q;
 
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
@@ -154,7 +190,7 @@ module bslc_sctl_retry #(
     end else begin
       retry_ready_q <= retry_valid_q & ~retry_inflight_q & ~retry_held;
       if (retry_sel_take) begin
-        retry_inflight_q[retry_sel_slot_c] <= 1'b1;
+        retry_inflight_q[head_slot_q] <= 1'b1;
       end
       if (retry_leave) begin
         retry_valid_q[retry_leave_slot]    <= 1'b0;
