@@ -1302,70 +1302,85 @@ module tb_sctl_harness #(
   endtask
 
   // Every MSHR but one is held by slow fills. A non-allocating read of x
-  // holds x, a read e1 of x waits for it and a read e2 of x waits for e1.
-  // When the first read finishes, e1 takes one free MSHR and a read e3 of a
-  // held line z takes the other right behind it. e3 shares a row with x, so
-  // it waits out e1 at S4 and picks the retry slot that e1 leaves while e2
-  // still waits for an MSHR. e2 must then replay at e3's returned MSHR, not
-  // wait for e3. The slot reuse needs e3 to leave S0 in the cycle after e1,
-  // so the arrival of e3 is swept over eight offsets.
+  // holds x, a read e1 of x waits for it, a read e0 of line v waits for the
+  // writeback tracker of a write-around to v, and a read e2 of x waits for
+  // e1. When the first read of x finishes, e1 takes one free MSHR and a read
+  // e3 of a held line z takes the other right behind it. e3 shares a row
+  // with x, so it waits out e1 at S4 and then picks the retry slot that e1
+  // leaves. e0, older than e2, takes the MSHR that e3 gives back, so e2
+  // still waits behind the reused slot and must replay at the next free
+  // MSHR, not wait for e3. The arrival of e3 and the release of the tracker
+  // are swept, because the case needs both within a few cycles.
   task automatic run_retry_gen_entry();
-    int reuse_cycles = 0;
+    int reused = 0;
+    int run_max = 0;
     pop_percent  = 100;
     send_percent = 100;
-    for (int d = 0; d < 8; d++) begin
-      logic [31:0] x = 32'h0020_0000 + 32'(d << 12);
-      logic [31:0] z = x + 32'h100;
-      logic [31:0] blocker[$];
-      int          n = 0;
-      while (rows_apart(z, x)) z++;
-      blocker.push_back(z);
-      for (int i = 1; i < MSHRS - 2; i++) blocker.push_back(x + 32'h800 + 32'(i));
-      fill_lat_line[x].push_back(200);
-      fill_lat_line[x].push_back(60);
-      foreach (blocker[i]) fill_lat_line[blocker[i]].push_back(1500);
-      enqueue(0, 0, 0, 4'd2, x);
-      enqueue(0, 1, 0, 4'd2, x);
-      enqueue(0, 1, 0, 4'd2, x);
-      foreach (blocker[i]) enqueue(0, 1, 0, 4'd2, blocker[i]);
+    for (int d = 0; d < 4; d++) begin
+      for (int t = 0; t < 12; t++) begin
+        logic [31:0] x = 32'h0020_0000 + 32'((12 * d + t) << 12);
+        logic [31:0] v = x + 32'h400;
+        logic [31:0] z = x + 32'h100;
+        logic [31:0] blocker[$];
+        int          n = 0;
+        int          run = 0;
+        while (rows_apart(z, x)) z++;
+        blocker.push_back(z);
+        for (int i = 1; i < MSHRS - 2; i++) blocker.push_back(x + 32'h800 + 32'(i));
+        fill_lat_line[x].push_back(200);
+        fill_lat_line[x].push_back(60);
+        foreach (blocker[i]) fill_lat_line[blocker[i]].push_back(1500);
+        b_lat_min = 190 + 2 * t;
+        b_lat_max = b_lat_min;
+        enqueue(0, 0, 0, 4'd2, x);
+        enqueue(0, 1, 0, 4'd2, x);
+        enqueue(1, 0, 0, 4'd2, v);
+        enqueue(0, 1, 0, 4'd2, v);
+        enqueue(0, 1, 0, 4'd2, x);
+        foreach (blocker[i]) enqueue(0, 1, 0, 4'd2, blocker[i]);
 
-      while (!fill_done_at.exists(x) && n < 5000) begin
-        @(posedge clk);
-        n++;
-      end
-      if (!fill_done_at.exists(x)) begin
-        fail($sformatf("offset %0d: the non-allocating read of x did not complete", d));
-        return;
-      end
-      repeat (d) @(posedge clk);
-      enqueue(0, 1, 0, 4'd2, z);
-
-      n = 0;
-      while ((!commit_at.exists(x) || commit_at[x].size() < 3) && n < 20000) begin
-        for (int i = 0; i < RETRY_DEPTH; i++) begin
-          automatic int h = int'(dut.u_retry.retry_hold_idx_q[i][4:0]);
-          if (dut.u_retry.retry_valid_q[i] && !dut.u_retry.retry_inflight_q[i] &&
-              dut.u_retry.retry_hold_kind_q[i] == 3'd3 && dut.u_retry.retry_valid_q[h] &&
-              !dut.u_retry.retry_inflight_q[h] &&
-              dut.u_retry.retry_gen_q[h] != dut.u_retry.retry_hold_gen_q[i])
-            reuse_cycles++;
+        while (!fill_done_at.exists(x) && n < 5000) begin
+          @(posedge clk);
+          n++;
         end
-        @(posedge clk);
-        n++;
-      end
-      if (!commit_at.exists(x) || commit_at[x].size() < 3) begin
-        fail($sformatf("offset %0d: the reads of x did not commit", d));
-      end else begin
-        $display("STATS offset %0d: e2 committed %0d cycles after e1", d,
-                 commit_at[x][2] - commit_at[x][1]);
-        if (commit_at[x][2] - commit_at[x][1] > 300)
-          fail($sformatf("offset %0d: e2 committed %0d cycles after e1", d,
+        if (!fill_done_at.exists(x)) begin
+          fail($sformatf("case %0d/%0d: the non-allocating read of x did not complete", d, t));
+          return;
+        end
+        repeat (d) @(posedge clk);
+        enqueue(0, 1, 0, 4'd2, z);
+
+        n = 0;
+        while ((!commit_at.exists(x) || commit_at[x].size() < 3) && n < 20000) begin
+          bit behind = 1'b0;
+          for (int i = 0; i < RETRY_DEPTH; i++) begin
+            automatic int h = int'(dut.u_retry.retry_hold_idx_q[i][4:0]);
+            if (dut.u_retry.retry_valid_q[i] && !dut.u_retry.retry_inflight_q[i] &&
+                dut.u_retry.retry_hold_kind_q[i] == 3'd3 && dut.u_retry.retry_valid_q[h] &&
+                !dut.u_retry.retry_inflight_q[h] &&
+                dut.u_retry.retry_gen_q[h] != dut.u_retry.retry_hold_gen_q[i])
+              behind = 1'b1;
+          end
+          run = behind ? run + 1 : 0;
+          if (run > run_max) run_max = run;
+          if (run == 2) reused++;
+          @(posedge clk);
+          n++;
+        end
+        if (!commit_at.exists(x) || commit_at[x].size() < 3) begin
+          fail($sformatf("case %0d/%0d: the reads of x did not commit", d, t));
+        end else if (commit_at[x][2] - commit_at[x][1] > 300) begin
+          fail($sformatf("case %0d/%0d: e2 committed %0d cycles after e1", d, t,
                          commit_at[x][2] - commit_at[x][1]));
+        end
+        wait_idle();
       end
-      wait_idle();
     end
-    $display("STATS %0d cycles with a waiting replay behind a reused retry slot", reuse_cycles);
-    if (reuse_cycles == 0) fail("no waiting replay saw its older entry's slot taken by a new entry");
+    b_lat_min = 5;
+    b_lat_max = 40;
+    $display("STATS %0d cases with a waiting replay behind a reused retry slot, longest %0d cycles",
+             reused, run_max);
+    if (reused == 0) fail("no waiting replay stayed behind a retry slot taken by a new entry");
   endtask
 
   // MAIN
