@@ -148,6 +148,13 @@ The R scheduler reads one beat per cycle from either buffer. It keeps a
 current and a next transaction. A read is a candidate once its older same-ID
 read, of either class, has sent its last beat.
 
+The scheduler's decisions start from flops. Whether the current line or
+half line has arrived is kept in a register, which a loaded read takes from
+its table entry and a beat that leaves the line takes from the fill state of
+the next slot. The current and next reads are also held one-hot, and each
+entry's match against the current pass-through read is registered, so the
+candidate set needs no index compare.
+
 * Cacheable candidates are picked round-robin over the read table.
 * Pass-through reads complete in acceptance order. Each one records the
   pass-through read accepted before it and becomes a candidate when that
@@ -321,7 +328,10 @@ The tag pipeline takes one operation per cycle.
        demand op. A destination pass reserves a writeback tracker and two
        data-op entries, a row capture nothing. Admission depends on
        registered state only. A credit count for the S4 buffer replaces the
-       buffer's occupancy, so no path runs from the S4 compares to S0.
+       buffer's occupancy, so no path runs from the S4 compares to S0. The
+       oldest ready retry entry is picked in the cycle before and registered
+       with its request, so the replay and the IDF behind it start from
+       flops.
    * - I1 to I3
      - IDF of the tag under both key slots in parallel, two rounds per stage.
        An evict pass reads the reverse pointer here.
@@ -399,7 +409,8 @@ Hazards
   after it, so a release between S6 and S8 is never missed. A new request
   for a line that has a retry entry also goes to the retry FIFO, so it
   cannot overtake. Ready entries replay through S0 in order and back to
-  back, with the IDF recomputed. An entry leaves when its replay commits. A
+  back, with the IDF recomputed. The registered head is held back for a
+  cycle when an older entry of its line has just failed its replay. An entry leaves when its replay commits. A
   replay that meets a lock again updates its holder and stays, and a younger
   replay of the same line behind it is squashed at S8 and stays. An MSHR
   freed while the oldest entry waits for one is kept for it.
