@@ -523,6 +523,23 @@ module bslc_sctl_decide #(
     end
   end
 
+  // The reported line counts only when no entry had a double error, so its
+  // tag is taken from the lowest bank with a single error without waiting
+  // for the double-error vector.
+  reg [          15:0] lk_ecc_first;
+  reg                  lk_ecc_below;
+  reg [BSLC_TAG_W-1:0] lk_ecc_tag;
+  always @* begin
+    lk_ecc_below = 1'b0;
+    lk_ecc_tag   = {BSLC_TAG_W{1'b0}};
+    for (b = 0; b < 16; b = b + 1) begin
+      lk_ecc_first[b] = lk_ecc_single[b] && !lk_ecc_below;
+      lk_ecc_below    = lk_ecc_below || lk_ecc_single[b];
+      lk_ecc_tag      = lk_ecc_tag |
+          ({BSLC_TAG_W{lk_ecc_first[b]}} & lk_corr[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W]);
+    end
+  end
+
   // COMMIT RECORD
   // Demands and replays hold an MSHR, a writeback tracker and two queue
   // entries from S0. Destination passes hold the last two. Whatever the
@@ -677,7 +694,7 @@ module bslc_sctl_decide #(
     sctl_ecc_row_s8        <= lk_rows_s7[ROW_W*lk_ecc_bank+:ROW_W];
     sctl_ecc_syndrome_s8   <= lk_syndrome[7*lk_ecc_bank+:7];
     sctl_ecc_line_valid_s8 <= !lk_ecc_any_double;
-    sctl_ecc_tag_s8        <= lk_corr[TE_W*lk_ecc_bank+BSLC_TE_TAG_LSB+:BSLC_TAG_W];
+    sctl_ecc_tag_s8        <= lk_ecc_tag;
     sctl_cap_vec_s8        <= lk_cap_vec;
     sctl_swap_wr_trk_s8    <= lk_trk_line_holder;
     for (b = 0; b < 16; b = b + 1) begin
