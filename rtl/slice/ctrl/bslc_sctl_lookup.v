@@ -144,16 +144,27 @@ module bslc_sctl_lookup #(
 
   // VICTIM DRAW
   // A random byte is scaled by the pool size, and the set bit of that rank is
-  // taken, so every candidate is drawn alike to within 1/256.
+  // taken, so every candidate is drawn alike to within 1/256. The rank for
+  // every pool size comes from the registered byte while the tags are read,
+  // so the draw only selects it by the count.
   reg [4:0] lk_pool_count;
   reg [4:0] lk_rank;
   reg [3:0] lk_vic_way_c;
   reg [15:0] lk_vic_vec_c;
+  reg [5*17-1:0] lk_pick_table;
   // The low byte of the product is the fraction that the draw drops.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [12:0] lk_scaled = prng_bits * lk_pool_count;
+  reg [12:0] lk_scaled;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [4:0] lk_pick = lk_scaled[12:8];
+  integer c;
+  always @* begin
+    for (c = 0; c <= 16; c = c + 1) begin
+      lk_scaled = prng_bits * c[4:0];
+      lk_pick_table[5*c+:5] = lk_scaled[12:8];
+    end
+  end
+
+  wire [4:0] lk_pick = lk_pick_table[5*lk_pool_count+:5];
   always @* begin
     lk_pool_count = 5'd0;
     for (b = 0; b < 16; b = b + 1) begin
