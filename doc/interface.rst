@@ -1998,7 +1998,8 @@ Every accepted request completes within a bound, given that the downstream
 side makes progress. Every wait in the block is for a resource that is
 freed by an operation already in flight, or is ordered by age, so no request
 can be overtaken without limit. The bound below adds up worst cases that do
-not occur together in practice.
+not occur together in practice. It holds during transitions and maintenance
+operations and with unequal partition weights.
 
 Assumptions
 ~~~~~~~~~~~
@@ -2011,8 +2012,8 @@ Assumptions
   holds RREADY (or BREADY) low are not counted for that port's reads (or
   writes). A write is timed from its AW handshake, and the cycles before its
   last W handshake in which WVALID is low are not counted.
-* A3. All partition weights are equal, and no transition or maintenance
-  operation runs.
+* A3. No partition weight is above ``W`` (at most 255, and a weight of 0
+  counts as 1).
 * A4. At most one uncorrectable data error is being refetched per slice at a
   time.
 
@@ -2043,27 +2044,28 @@ allowance ``Pp = 16`` cycles and the port queues given above.
      - ``(WBTS + 17 + 288)(Q + 1) + L``
      - 7,273
    * - ``T_L``
-     - Longest hold of a lock by an MSHR or tracker, including the
-       data-op queue and one refetch hold.
+     - Longest hold of a line lock, including the data-op queue and one
+       refetch hold. This covers an MSHR, a writeback tracker, a relocation
+       tracker (whose destination pass waits at most ``T_W`` for a
+       writeback tracker) and a maintenance clean (which holds its line
+       through a writeback tracker).
      - ``max(T_R, T_W) + 64 + T_R``
      - 9,986
-   * - ``T_O``
-     - Time for the oldest retry entry to leave. It meets at most one new
-       lock per op on its line still in the tag pipeline.
-     - ``10 (T_L + Pp)``
-     - 100,020
-   * - ``T_X``
-     - Crossbar and admission. At most 16 ops of the slice input FIFO and
-       3 grants to other ports come first, and each waits at most ``T_O``
-       for a retry slot, an MSHR, a tracker and data-op credits.
-     - ``19 T_O``
-     - 1,900,380
    * - ``T_S``
      - Service in the slice. The op meets at most one new lock for each
        older op on its line in the retry FIFO, the input FIFO or the tag
-       pipeline.
-     - ``(RETRY_DEPTH + 26)(T_L + Pp)``
-     - 580,116
+       pipeline, one relocation tracker and one maintenance step.
+     - ``(RETRY_DEPTH + 28)(T_L + Pp)``
+     - 600,120
+   * - ``T_X``
+     - Crossbar and admission. At most 16 ops of the slice input FIFO and
+       ``3 W`` grants to other ports come first. Every reservation that
+       admission makes (retry slot, MSHR, tracker, data-op entries) is
+       released within ``T_S``, and the data-op queue, the smallest pool,
+       then admits at least 16 ops. The slots that maintenance (one in 16)
+       and relocation take ahead of demand are within ``Pp``.
+     - ``ceil((16 + 3 W) / 16)(T_S + 2 Pp)``
+     - 1,200,304 (``W`` 1), 29,407,448 (``W`` 255)
    * - ``T_E``
      - Egress. The reorder buffer holds at most 128 lines of at most 64
        narrow beats, the R output takes turns with at most 33 pass-through
@@ -2080,17 +2082,36 @@ allowance ``Pp = 16`` cycles and the port queues given above.
    * - ``T_req``
      - Bound for one request.
      - ``G (T_X + T_S + T_E)``
-     - 79,916,544
+     - 58,154,240 (``W`` 1), 960,782,848 (``W`` 255)
 
-An accepted read or write therefore completes within 79,916,544 counted
-cycles at full size, about 250 ms at 320 MHz. Smaller parameters give a
-smaller figure from the same formulas.
+An accepted read or write therefore completes within 58,154,240 counted
+cycles at full size with equal weights (about 182 ms at 320 MHz), and within
+960,782,848 with a weight of 255. Smaller parameters give a smaller figure
+from the same formulas.
+
+Bound of one request
+~~~~~~~~~~~~~~~~~~~~
+
+The same formulas give a much smaller figure for one request when the
+counts that it actually meets replace the worst cases.
+
+* ``G`` becomes ``g``, one more than the reads (for a write, the writes) of
+  its port that were outstanding at its AR (AW) handshake.
+* In ``T_S``, ``RETRY_DEPTH + 28`` becomes ``n + 2``, where ``n`` is the
+  largest number of cacheable line requests, its own included, open at
+  the same time as it on one of its lines.
+* In ``T_X``, ``T_S`` is taken with ``n_open + 2``, where ``n_open`` is the
+  largest such number on any line while the request is open.
+* ``n`` and ``n_open`` are capped at ``RETRY_DEPTH + 26``, and ``W`` and ``L``
+  are those in force.
+
+With ``L = 100`` and equal weights, a request alone on its lines and at its
+port (``g = 1``, ``n = n_open = 1``) completes within 90,778 counted cycles.
 
 Watchdog
 ~~~~~~~~
 
-Because the bound is far above any latency that a test produces, the
-testbench applies two checks.
+The testbench applies three checks, each with a memory model within A1.
 
 * A progress watchdog fails the test when at least one accepted request is
   outstanding and no handshake takes place on any upstream R or B channel or
@@ -2098,12 +2119,14 @@ testbench applies two checks.
   outstanding, the block can stay silent for at most ``L`` and about 1,100
   cycles of internal work (retry replays, the data-op queue, the pipelines
   and one READY stall), which is under 2,100 cycles at full size.
-* A per-request check fails any request older than ``T_req`` counted
-  cycles when the test ends.
+* A per-request watchdog fails every request whose counted cycles pass its
+  own bound from `Bound of one request`_, with ``L`` the longest latency the
+  memory model was given plus its jitter, any B delay and 18 cycles for the
+  beats and one READY stall.
+* Every request must also complete within ``T_req``.
 
-Both assume a memory model within A1. The testbench memory model (100-cycle
-latency, random backpressure, out-of-order IDs) must keep every response
-within ``L``.
+The testbench memory model (100-cycle latency, random backpressure,
+out-of-order IDs) must keep every response within ``L``.
 
 Performance targets
 -------------------
