@@ -116,16 +116,14 @@ module bslc_slice #(
     output             ev_fill_loss,
 
     // maintenance
-    // The maintenance engine is not built yet, so its requests are not read.
-    /* verilator lint_off UNUSEDSIGNAL */
     input         mnt_valid,
     input  [ 1:0] mnt_op,
     input  [ 1:0] mnt_scope,
     input  [ 3:0] mnt_part,
     input  [33:0] mnt_lo,
     input  [33:0] mnt_hi,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output        sl_mnt_done
+    output        sl_mnt_done,
+    output        sl_mnt_wb_err
 );
 
   // CONTROL TO DATA
@@ -165,6 +163,13 @@ module bslc_slice #(
   wire [       31:0] sdat_poison_tag;
   wire               sdat_reloc_done;
   wire [        3:0] sdat_reloc_done_idx;
+  wire [   WBTS-1:0] sdat_wbt_redirty;
+  wire               sctl_wbt_release;
+  wire [        5:0] sctl_wbt_release_idx;
+  wire               sdat_mnt_wb_done;
+  wire               sdat_mnt_wb_keep;
+  wire [       31:0] sdat_mnt_wb_tag;
+  wire               sdat_mnt_wb_drop;
 
   // The control side needs only to know whether a write covers the whole line.
   wire               sl_wfull = &xsl_wmask;
@@ -234,6 +239,20 @@ module bslc_slice #(
       .sdat_poison_tag       (sdat_poison_tag),
       .sdat_reloc_done       (sdat_reloc_done),
       .sdat_reloc_done_idx   (sdat_reloc_done_idx),
+      .sdat_wbt_redirty      (sdat_wbt_redirty),
+      .sctl_wbt_release      (sctl_wbt_release),
+      .sctl_wbt_release_idx  (sctl_wbt_release_idx),
+      .sdat_mnt_wb_done      (sdat_mnt_wb_done),
+      .sdat_mnt_wb_keep      (sdat_mnt_wb_keep),
+      .sdat_mnt_wb_tag       (sdat_mnt_wb_tag),
+      .sdat_mnt_wb_drop      (sdat_mnt_wb_drop),
+      .mnt_valid             (mnt_valid),
+      .mnt_op                (mnt_op),
+      .mnt_scope             (mnt_scope),
+      .mnt_part              (mnt_part),
+      .mnt_lo                (mnt_lo),
+      .mnt_hi                (mnt_hi),
+      .sl_mnt_done           (sl_mnt_done),
       .sctl_ev_hit_valid     (ev_hit_valid),
       .sctl_ev_hit_part      (ev_hit_part),
       .sctl_ev_miss_valid    (ev_miss_valid),
@@ -299,6 +318,14 @@ module bslc_slice #(
       .sdat_poison_tag       (sdat_poison_tag),
       .sdat_reloc_done       (sdat_reloc_done),
       .sdat_reloc_done_idx   (sdat_reloc_done_idx),
+      .sdat_wbt_redirty      (sdat_wbt_redirty),
+      .sctl_wbt_release      (sctl_wbt_release),
+      .sctl_wbt_release_idx  (sctl_wbt_release_idx),
+      .sdat_mnt_wb_done      (sdat_mnt_wb_done),
+      .sdat_mnt_wb_keep      (sdat_mnt_wb_keep),
+      .sdat_mnt_wb_tag       (sdat_mnt_wb_tag),
+      .sdat_mnt_wb_drop      (sdat_mnt_wb_drop),
+      .sdat_mnt_wb_err       (sl_mnt_wb_err),
       .sl_rsp_valid          (sl_rsp_valid),
       .sl_rsp_meta           (sl_rsp_meta),
       .sl_rsp_data           (sl_rsp_data),
@@ -354,8 +381,5 @@ module bslc_slice #(
       .sl_m_rresp            (sl_m_rresp),
       .sl_m_rlast            (sl_m_rlast)
   );
-
-  // Maintenance is not built yet and never reports completion.
-  assign sl_mnt_done       = 1'b0;
 
 endmodule

@@ -17,7 +17,9 @@ rtl/slice/ctrl/bslc_sctl_issue.v
 rtl/slice/ctrl/bslc_sctl_pipe.v
 rtl/slice/ctrl/bslc_sctl_reloc.v
 rtl/slice/ctrl/bslc_sctl_lookup.v
+rtl/slice/ctrl/bslc_sctl_decide_mnt.v
 rtl/slice/ctrl/bslc_sctl_decide.v
+rtl/slice/ctrl/bslc_sctl_mnt.v
 rtl/slice/ctrl/bslc_sctl.v
 dv/checkers/bslc_fifo_chk.sv
 dv/checkers/bslc_sctl_chk.sv

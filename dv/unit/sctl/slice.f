@@ -19,7 +19,9 @@ rtl/slice/ctrl/bslc_sctl_issue.v
 rtl/slice/ctrl/bslc_sctl_pipe.v
 rtl/slice/ctrl/bslc_sctl_reloc.v
 rtl/slice/ctrl/bslc_sctl_lookup.v
+rtl/slice/ctrl/bslc_sctl_decide_mnt.v
 rtl/slice/ctrl/bslc_sctl_decide.v
+rtl/slice/ctrl/bslc_sctl_mnt.v
 rtl/slice/ctrl/bslc_sctl.v
 rtl/slice/data/bslc_sdat.v
 rtl/slice/data/bslc_sdat_dopq.v

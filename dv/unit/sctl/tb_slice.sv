@@ -204,7 +204,8 @@ module tb_slice_smoke;
       .mnt_part          (4'd0),
       .mnt_lo            (34'd0),
       .mnt_hi            (34'd0),
-      .sl_mnt_done       (sl_mnt_done)
+      .sl_mnt_done       (sl_mnt_done),
+      .sl_mnt_wb_err     ()
   );
 
   int errors = 0;

@@ -81,6 +81,24 @@ module bslc_sctl #(
     input               sdat_reloc_done,
     input [        3:0] sdat_reloc_done_idx,
 
+    // failed cleans and maintenance writebacks
+    input  [WBTS-1:0] sdat_wbt_redirty,
+    output            sctl_wbt_release,
+    output [     5:0] sctl_wbt_release_idx,
+    input             sdat_mnt_wb_done,
+    input             sdat_mnt_wb_keep,
+    input  [    31:0] sdat_mnt_wb_tag,
+    input             sdat_mnt_wb_drop,
+
+    // maintenance
+    input         mnt_valid,
+    input  [ 1:0] mnt_op,
+    input  [ 1:0] mnt_scope,
+    input  [ 3:0] mnt_part,
+    input  [33:0] mnt_lo,
+    input  [33:0] mnt_hi,
+    output        sl_mnt_done,
+
     // events
     output             sctl_ev_hit_valid,
     output [      3:0] sctl_ev_hit_part,
@@ -179,7 +197,10 @@ module bslc_sctl #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ISSUE
+  // Any pass, kept for the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                 sctl_take_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                 sctl_take_replay;
   wire                 sctl_take_demand;
   wire                 sctl_take_reloc;
@@ -221,6 +242,18 @@ module bslc_sctl #(
   wire [         31:0] reloc_tag;
   wire [          3:0] reloc_part;
   wire [    ROW_W-1:0] reloc_row;
+  wire                 sctl_take_mshr_pass;
+  wire                 sctl_take_wbt_pass;
+  wire                 sctl_take_mnt;
+  wire                 wbt_pass_req;
+  wire [          5:0] wbt_pass_idx;
+  wire [         31:0] wbt_pass_line;
+  wire                 mnt_req;
+  wire [          2:0] mnt_kind;
+  wire [         31:0] mnt_tag;
+  wire [    ROW_W-1:0] mnt_row;
+  wire [          3:0] mnt_bank;
+  wire                 mnt_data;
 
   wire                 sctl_mshr_ret_s8;
   wire                 sctl_wbt_ret_s8;
@@ -266,6 +299,15 @@ module bslc_sctl #(
       .reloc_tag         (reloc_tag),
       .reloc_part        (reloc_part),
       .reloc_row         (reloc_row),
+      .wbt_pass_req      (wbt_pass_req),
+      .wbt_pass_idx      (wbt_pass_idx),
+      .wbt_pass_line     (wbt_pass_line),
+      .mnt_req           (mnt_req),
+      .mnt_kind          (mnt_kind),
+      .mnt_tag           (mnt_tag),
+      .mnt_row           (mnt_row),
+      .mnt_bank          (mnt_bank),
+      .mnt_data          (mnt_data),
       .mshr_ret_s8       (sctl_mshr_ret_s8),
       .wbt_ret_s8        (sctl_wbt_ret_s8),
       .dop_ret_s8        (sctl_dop_ret_s8),
@@ -274,6 +316,9 @@ module bslc_sctl #(
       .sdat_wbt_credit   (sdat_wbt_credit),
       .sdat_dop_credit   (sdat_dop_credit),
       .take_pass         (sctl_take_pass),
+      .take_mshr_pass    (sctl_take_mshr_pass),
+      .take_wbt_pass     (sctl_take_wbt_pass),
+      .take_mnt          (sctl_take_mnt),
       .take_replay       (sctl_take_replay),
       .take_demand       (sctl_take_demand),
       .take_reloc        (sctl_take_reloc),
@@ -456,7 +501,11 @@ module bslc_sctl #(
   wire [        3:0] sctl_mshr_way_s8;
   wire [  ROW_W-1:0] sctl_mshr_row_s8;
   wire               sctl_mshr_install_s8;
+  // Pass outcomes of every kind, kept for the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire               sctl_pass_release_s8;
+  wire               sctl_pass_again_s8;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire               sctl_q1_valid_s8;
   wire [SCTL_Q_W-1:0] sctl_q1_s8;
   wire               sctl_q2_valid_s8;
@@ -483,8 +532,36 @@ module bslc_sctl #(
   wire               sctl_move_fail_s8;
   wire               sctl_swap_wr_s8;
   wire [        3:0] sctl_swap_wr_trk_s8;
-  wire               sctl_pass_again_s8;
   wire               sctl_cap_retry_s8;
+  wire               sctl_inval_release_s8;
+  wire               sctl_inval_again_s8;
+  wire               sctl_mnt_res_valid_s8;
+  wire               sctl_mnt_res_again_s8;
+  wire [        2:0] sctl_mnt_res_kind_s8;
+  wire [        3:0] sctl_mnt_res_bank_s8;
+  wire [       15:0] sctl_mnt_res_pend_s8;
+  wire               sctl_mnt_res_wb_s8;
+  wire               sctl_mnt_res_lock_s8;
+  wire [        3:0] sctl_mnt_lock_bank_s8;
+  wire [  ROW_W-1:0] sctl_mnt_lock_row_s8;
+  wire [       31:0] sctl_mnt_lock_tag_s8;
+  wire               sctl_wbt_release_s8;
+  wire               sctl_wbt_again_s8;
+
+  // MAINTENANCE STATE FOR THE LOCKS AND THE DECISION
+  wire [       15:0] mnt_loc_lock_s7;
+  wire               mnt_row_busy;
+  wire               mnt_reloc_pause;
+  wire               reloc_paused;
+  wire [        1:0] mnt_cur_op;
+  wire [        1:0] mnt_cur_scope;
+  wire [        3:0] mnt_cur_part;
+  wire [       33:0] mnt_cur_lo;
+  wire [       33:0] mnt_cur_hi;
+  wire [        7:0] poison_valid;
+  wire [      8*32-1:0] poison_tags;
+  wire               mnt_poison_sweep;
+  wire [        7:0] mnt_poison_sweep_vec;
 
   // Only an allocating S8 op keeps its pick from the S7 op. A pass or a
   // relocation op holds no MSHR credit, and its pick can be the one MSHR
@@ -501,16 +578,16 @@ module bslc_sctl #(
       .mshr_alloc_way      (sctl_mshr_way_s8),
       .mshr_alloc_row      (sctl_mshr_row_s8),
       .mshr_alloc_install  (sctl_mshr_install_s8),
-      .mshr_pass_release   (sctl_pass_release_s8),
+      .mshr_pass_release   (sctl_inval_release_s8),
       .mshr_pass_idx_s8    (sctl_ref_s8),
-      .mshr_pass_again     (sctl_pass_again_s8),
+      .mshr_pass_again     (sctl_inval_again_s8),
       .sdat_mshr_done      (sdat_mshr_done),
       .sdat_mshr_done_idx  (sdat_mshr_done_idx),
       .sdat_mshr_done_resp (sdat_mshr_done_resp),
       .mshr_pass_req       (mshr_pass_req),
       .mshr_pass_idx       (mshr_pass_idx),
       .mshr_pass_line      (mshr_pass_line),
-      .mshr_pass_take      (sctl_take_pass),
+      .mshr_pass_take      (sctl_take_mshr_pass),
       .mshr_cmp_tag_s6     (sctl_tag_s6),
       .mshr_cmp_rows_s6    (sctl_rows_s6),
       .mshr_line_match_s7  (mshr_line_match_s7),
@@ -536,8 +613,18 @@ module bslc_sctl #(
       .sdat_wbt_tag  (sdat_wbt_tag),
       .wbt_cmp_tag_s6(sctl_tag_s6),
       .wbt_match_s7  (wbt_match_s7),
-      .wbt_gen       (wbt_gen)
+      .wbt_gen       (wbt_gen),
+      .sdat_wbt_redirty(sdat_wbt_redirty),
+      .wbt_pass_req  (wbt_pass_req),
+      .wbt_pass_idx  (wbt_pass_idx),
+      .wbt_pass_line (wbt_pass_line),
+      .wbt_pass_take (sctl_take_wbt_pass),
+      .wbt_pass_again(sctl_wbt_again_s8),
+      .wbt_pass_idx_s8(sctl_ref_s8)
   );
+
+  assign sctl_wbt_release     = sctl_wbt_release_s8;
+  assign sctl_wbt_release_idx = sctl_ref_s8;
 
   bslc_sctl_retry #(
       .DEPTH(RETRY_DEPTH),
@@ -597,9 +684,12 @@ module bslc_sctl #(
       .sdat_poison_tag  (sdat_poison_tag),
       .poison_cmp_tag_s6(sctl_tag_s6),
       .poison_match_s7  (poison_match_s7),
-      .poison_clear     (sctl_poison_clear_s8),
-      .poison_clear_vec (sctl_poison_vec_s8),
-      .poison_overflow  (sctl_ev_poison_ovf)
+      .poison_clear     (sctl_poison_clear_s8 || mnt_poison_sweep),
+      .poison_clear_vec ((sctl_poison_clear_s8 ? sctl_poison_vec_s8 : 8'd0) |
+                         (mnt_poison_sweep ? mnt_poison_sweep_vec : 8'd0)),
+      .poison_overflow  (sctl_ev_poison_ovf),
+      .poison_valid     (poison_valid),
+      .poison_tags      (poison_tags)
   );
 
   // The draw follows the current key, so it takes the new key at the flip.
@@ -624,6 +714,8 @@ module bslc_sctl #(
       .kc_trans_now       (kc_trans_active),
       .cfg_reloc_period   (cfg_reloc_period),
       .take_demand        (sctl_take_demand),
+      .mnt_reloc_pause    (mnt_reloc_pause),
+      .reloc_paused       (reloc_paused),
       .reloc_req          (reloc_req),
       .reloc_overdue      (reloc_overdue),
       .reloc_capture      (reloc_capture),
@@ -633,7 +725,7 @@ module bslc_sctl #(
       .reloc_row          (reloc_row),
       .reloc_take         (sctl_take_reloc),
       .reloc_probe_row    (reloc_probe_row),
-      .mshr_row_busy      (mshr_row_busy),
+      .mshr_row_busy      (mshr_row_busy || mnt_row_busy),
       .cap_commit_s8      (sctl_cap_commit_s8),
       .cap_retry_s8       (sctl_cap_retry_s8),
       .cap_vec_s8         (sctl_cap_vec_s8),
@@ -669,6 +761,7 @@ module bslc_sctl #(
 
   // S7 DECISION AND S8 RECORD
   bslc_sctl_decide #(
+      .SLICE(SLICE),
       .ROW_W(ROW_W),
       .MSHRS(MSHRS),
       .WBTS (WBTS)
@@ -686,6 +779,7 @@ module bslc_sctl #(
       .lk_rdata_s7            (sctl_rdata_s7),
       .mshr_loc_lock_s7       (mshr_loc_lock_s7),
       .trk_loc_lock_s7        (trk_loc_lock_s7),
+      .mnt_loc_lock_s7        (mnt_loc_lock_s7),
       .stop_vec_s7            (stop_vec_s7),
       .over_cap_s7            (sctl_over_cap_s7_q),
       .prng_bits              (prng_bits),
@@ -708,6 +802,11 @@ module bslc_sctl #(
       .trk_dirty              (trk_dirty),
       .cap_row                (reloc_cap_row),
       .stop_row_s7            (stop_row_s7),
+      .mnt_cur_op             (mnt_cur_op),
+      .mnt_cur_scope          (mnt_cur_scope),
+      .mnt_cur_part           (mnt_cur_part),
+      .mnt_cur_lo             (mnt_cur_lo),
+      .mnt_cur_hi             (mnt_cur_hi),
       .sctl_valid_s8          (sctl_v_s8),
       .sctl_req_s8            (sctl_req_s8),
       .sctl_wslot_s8          (sctl_wslot_s8),
@@ -756,7 +855,75 @@ module bslc_sctl #(
       .sctl_swap_wr_s8        (sctl_swap_wr_s8),
       .sctl_swap_wr_trk_s8    (sctl_swap_wr_trk_s8),
       .sctl_pass_again_s8     (sctl_pass_again_s8),
-      .sctl_cap_retry_s8      (sctl_cap_retry_s8)
+      .sctl_cap_retry_s8      (sctl_cap_retry_s8),
+      .sctl_inval_release_s8  (sctl_inval_release_s8),
+      .sctl_inval_again_s8    (sctl_inval_again_s8),
+      .sctl_mnt_res_valid_s8  (sctl_mnt_res_valid_s8),
+      .sctl_mnt_res_again_s8  (sctl_mnt_res_again_s8),
+      .sctl_mnt_res_kind_s8   (sctl_mnt_res_kind_s8),
+      .sctl_mnt_res_bank_s8   (sctl_mnt_res_bank_s8),
+      .sctl_mnt_res_pend_s8   (sctl_mnt_res_pend_s8),
+      .sctl_mnt_res_wb_s8     (sctl_mnt_res_wb_s8),
+      .sctl_mnt_res_lock_s8   (sctl_mnt_res_lock_s8),
+      .sctl_mnt_lock_bank_s8  (sctl_mnt_lock_bank_s8),
+      .sctl_mnt_lock_row_s8   (sctl_mnt_lock_row_s8),
+      .sctl_mnt_lock_tag_s8   (sctl_mnt_lock_tag_s8),
+      .sctl_wbt_release_s8    (sctl_wbt_release_s8),
+      .sctl_wbt_again_s8      (sctl_wbt_again_s8)
+  );
+
+  // MAINTENANCE
+  bslc_sctl_mnt #(
+      .SLICE(SLICE),
+      .ROWS (ROWS),
+      .ROW_W(ROW_W)
+  ) u_mnt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mnt_valid       (mnt_valid),
+      .mnt_op          (mnt_op),
+      .mnt_scope       (mnt_scope),
+      .mnt_part        (mnt_part),
+      .mnt_lo          (mnt_lo),
+      .mnt_hi          (mnt_hi),
+      .mnt_req         (mnt_req),
+      .mnt_kind        (mnt_kind),
+      .mnt_tag         (mnt_tag),
+      .mnt_row         (mnt_row),
+      .mnt_bank        (mnt_bank),
+      .mnt_data        (mnt_data),
+      .mnt_take        (sctl_take_mnt),
+      .res_valid       (sctl_mnt_res_valid_s8),
+      .res_again       (sctl_mnt_res_again_s8),
+      .res_kind        (sctl_mnt_res_kind_s8),
+      .res_tag         (sctl_req_s8[BSLC_REQ_TAG_LSB+:BSLC_TAG_W]),
+      .res_bank        (sctl_mnt_res_bank_s8),
+      .res_pend        (sctl_mnt_res_pend_s8),
+      .res_wb          (sctl_mnt_res_wb_s8),
+      .res_lock        (sctl_mnt_res_lock_s8),
+      .res_lock_bank   (sctl_mnt_lock_bank_s8),
+      .res_lock_row    (sctl_mnt_lock_row_s8),
+      .res_lock_tag    (sctl_mnt_lock_tag_s8),
+      .wb_done         (sdat_mnt_wb_done),
+      .wb_keep         (sdat_mnt_wb_keep),
+      .wb_tag          (sdat_mnt_wb_tag),
+      .wb_drop         (sdat_mnt_wb_drop),
+      .mnt_reloc_pause (mnt_reloc_pause),
+      .reloc_paused    (reloc_paused),
+      .cur_op          (mnt_cur_op),
+      .cur_scope       (mnt_cur_scope),
+      .cur_part        (mnt_cur_part),
+      .cur_lo          (mnt_cur_lo),
+      .cur_hi          (mnt_cur_hi),
+      .cmp_rows_s6     (sctl_rows_s6),
+      .mnt_loc_lock_s7 (mnt_loc_lock_s7),
+      .probe_row       (reloc_probe_row),
+      .mnt_row_busy    (mnt_row_busy),
+      .poison_valid    (poison_valid),
+      .poison_tag      (poison_tags),
+      .poison_sweep    (mnt_poison_sweep),
+      .poison_sweep_vec(mnt_poison_sweep_vec),
+      .sl_mnt_done     (sl_mnt_done)
   );
 
   // S8 DATA-OP QUEUE

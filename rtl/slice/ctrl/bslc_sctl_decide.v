@@ -1,5 +1,6 @@
 // Lock resolution and the S7 decision, registered as the S8 commit record.
 module bslc_sctl_decide #(
+    parameter SLICE = 0,
     parameter ROW_W = 10,
     parameter MSHRS = 64,
     parameter WBTS  = 64
@@ -20,6 +21,7 @@ module bslc_sctl_decide #(
     // tag entries, stopped row and victim draw
     input [16*46-1:0] lk_rdata_s7,
     input [     15:0] trk_loc_lock_s7,
+    input [     15:0] mnt_loc_lock_s7,
     input [     15:0] stop_vec_s7,
     input             over_cap_s7,
     input [      7:0] prng_bits,
@@ -45,6 +47,13 @@ module bslc_sctl_decide #(
     input [       15:0] trk_dirty,
     input [ ROW_W-1:0]  cap_row,
     input [       10:0] stop_row_s7,
+
+    // maintenance operation fields
+    input [ 1:0] mnt_cur_op,
+    input [ 1:0] mnt_cur_scope,
+    input [ 3:0] mnt_cur_part,
+    input [33:0] mnt_cur_lo,
+    input [33:0] mnt_cur_hi,
 
     // S8 commit record
     output reg             sctl_valid_s8,
@@ -95,7 +104,25 @@ module bslc_sctl_decide #(
     output                 sctl_swap_wr_s8,
     output reg [      3:0] sctl_swap_wr_trk_s8,
     output                 sctl_pass_again_s8,
-    output                 sctl_cap_retry_s8
+    output                 sctl_cap_retry_s8,
+
+    // invalidating pass of a failed fill
+    output sctl_inval_release_s8,
+    output sctl_inval_again_s8,
+
+    // maintenance and redirty results
+    output                 sctl_mnt_res_valid_s8,
+    output                 sctl_mnt_res_again_s8,
+    output reg [      2:0] sctl_mnt_res_kind_s8,
+    output reg [      3:0] sctl_mnt_res_bank_s8,
+    output reg [     15:0] sctl_mnt_res_pend_s8,
+    output                 sctl_mnt_res_wb_s8,
+    output                 sctl_mnt_res_lock_s8,
+    output reg [      3:0] sctl_mnt_lock_bank_s8,
+    output reg [ROW_W-1:0] sctl_mnt_lock_row_s8,
+    output reg [     31:0] sctl_mnt_lock_tag_s8,
+    output                 sctl_wbt_release_s8,
+    output                 sctl_wbt_again_s8
 );
 
   // Shared include files hold more constants than one module uses.
@@ -124,6 +151,10 @@ module bslc_sctl_decide #(
   wire [ 6:0] lk_token = lk_req[BSLC_REQ_TOKEN_LSB+:BSLC_TOKEN_W];
   wire [31:0] lk_tag = lk_req[BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
   wire        lk_pass = (lk_src == SCTL_SRC_PASS);
+  wire [ 2:0] lk_sub = lk_op_s7[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W];
+  wire        lk_inval = lk_pass && (lk_sub == SCTL_PASS_INVAL);
+  wire        lk_redirty = lk_pass && (lk_sub == SCTL_PASS_REDIRTY);
+  wire        lk_mnt = lk_pass && !lk_inval && !lk_redirty;
   wire        lk_reloc = (lk_src == SCTL_SRC_RELOC);
   wire        lk_capture = lk_reloc && lk_op_s7[SCTL_OP_CAPTURE_BIT];
   wire        lk_move = lk_reloc && !lk_op_s7[SCTL_OP_CAPTURE_BIT];
@@ -164,6 +195,7 @@ module bslc_sctl_decide #(
       .kc_epoch        (kc_epoch),
       .mshr_loc_lock_s7(mshr_loc_lock_s7),
       .trk_loc_lock_s7 (trk_loc_lock_s7),
+      .mnt_loc_lock_s7 (mnt_loc_lock_s7),
       .stop_vec_s7     (stop_vec_s7),
       .over_cap_s7     (over_cap_s7),
       .prng_bits       (prng_bits),
@@ -228,6 +260,57 @@ module bslc_sctl_decide #(
   wire lk_trk_locked = |trk_line_match_s7;
   wire lk_hit_loc_locked = |(lk_hit_vec & mshr_loc_lock_s7);
   wire lk_poisoned = |poison_match_s7;
+
+  // MAINTENANCE AND REDIRTY PASSES
+  wire                  mn_again;
+  wire [          15:0] mn_we;
+  wire [  16*TE_W-1:0]  mn_entry;
+  wire                  mn_q1_valid;
+  wire [SCTL_Q_W-1:0]   mn_q1;
+  wire [          15:0] mn_pend;
+  wire                  mn_poison_clear;
+  wire                  mn_lock;
+  wire [           3:0] mn_lock_bank;
+  wire [     ROW_W-1:0] mn_lock_row;
+  wire [          31:0] mn_lock_tag;
+
+  bslc_sctl_decide_mnt #(
+      .SLICE(SLICE),
+      .ROW_W(ROW_W)
+  ) u_decide_mnt (
+      .lk_op_s7        (lk_op_s7),
+      .lk_ent          (lk_ent),
+      .lk_ent_valid    (lk_ent_valid),
+      .lk_hit          (lk_hit),
+      .lk_hit_vec      (lk_hit_vec),
+      .lk_hit_way      (lk_hit_way),
+      .lk_hit_ent      (lk_hit_ent),
+      .lk_hit_row      (lk_hit_row),
+      .line_locked     (lk_line_locked),
+      .wbt_locked      (lk_wbt_locked),
+      .trk_locked      (lk_trk_locked),
+      .dopq_locked     (dopq_lock_s7),
+      .hit_loc_locked  (lk_hit_loc_locked),
+      .mshr_loc_lock_s7(mshr_loc_lock_s7),
+      .trk_loc_lock_s7 (trk_loc_lock_s7),
+      .stop_vec_s7     (stop_vec_s7),
+      .cur_op          (mnt_cur_op),
+      .cur_scope       (mnt_cur_scope),
+      .cur_part        (mnt_cur_part),
+      .cur_lo          (mnt_cur_lo),
+      .cur_hi          (mnt_cur_hi),
+      .mn_again        (mn_again),
+      .mn_we           (mn_we),
+      .mn_entry        (mn_entry),
+      .mn_q1_valid     (mn_q1_valid),
+      .mn_q1           (mn_q1),
+      .mn_pend         (mn_pend),
+      .mn_poison_clear (mn_poison_clear),
+      .mn_lock         (mn_lock),
+      .mn_lock_bank    (mn_lock_bank),
+      .mn_lock_row     (mn_lock_row),
+      .mn_lock_tag     (mn_lock_tag)
+  );
 
   // While lost dirty data is flagged, a miss other than a full-line write
   // answers with an error, because memory may hold a stale copy of the line.
@@ -347,11 +430,20 @@ module bslc_sctl_decide #(
     lk_poison_clear = 1'b0;
     lk_swap_wr      = 1'b0;
 
-    if (lk_pass) begin
+    if (lk_inval) begin
       // FAILED-FILL INVALIDATE
       if (lk_hit) begin
         lk_op_we = lk_hit_vec;
       end
+    end else if (lk_pass) begin
+      // MAINTENANCE AND REDIRTY
+      // A pass that must go again is returned to its source, never to the
+      // retry structure.
+      lk_act_retry    = mn_again;
+      lk_op_we        = mn_we;
+      lk_q1_valid     = mn_q1_valid;
+      lk_q1           = mn_q1;
+      lk_poison_clear = mn_poison_clear;
     end else if (lk_capture) begin
       // ROW CAPTURE
       // Trackers are taken at S8 and nothing is written but ECC repairs.
@@ -492,7 +584,9 @@ module bslc_sctl_decide #(
   reg [16*TE_W-1:0] lk_bank_entry;
   always @* begin
     for (b = 0; b < 16; b = b + 1) begin
-      if (lk_pass || (lk_move && lk_move_bank[b])) begin
+      if (lk_pass && !lk_inval) begin
+        lk_bank_entry[TE_W*b+:TE_W] = mn_entry[TE_W*b+:TE_W];
+      end else if (lk_inval || (lk_move && lk_move_bank[b])) begin
         lk_bank_entry[TE_W*b+:TE_W] = {TE_W{1'b0}};
       end else if (lk_move) begin
         lk_bank_entry[TE_W*b+:TE_W] =
@@ -530,7 +624,8 @@ module bslc_sctl_decide #(
   wire lk_demand = lk_valid_s7 && (lk_src == SCTL_SRC_DEMAND);
   wire lk_replay = lk_valid_s7 && (lk_src == SCTL_SRC_REPLAY);
   wire lk_held_mshr = lk_demand || lk_replay;
-  wire lk_held_data = lk_held_mshr || (lk_valid_s7 && lk_move);
+  wire lk_held_data = lk_held_mshr || (lk_valid_s7 && lk_move) ||
+      (lk_valid_s7 && lk_mnt && lk_ref[0]);
   wire lk_q1_use = lk_commit && lk_q1_valid;
   wire lk_q2_use = lk_commit && lk_q2_valid;
   wire lk_q2_dop = lk_q2_use && lk_q2[SCTL_Q_DOP_BIT];
@@ -565,6 +660,10 @@ module bslc_sctl_decide #(
   reg                        dc_move_q;
   reg                        dc_move_ok_q;
   reg                        dc_swap_wr_q;
+  reg                        dc_inval_q;
+  reg                        dc_mnt_q;
+  reg                        dc_redirty_q;
+  reg                        dc_lock_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -595,6 +694,10 @@ module bslc_sctl_decide #(
       dc_move_q         <= 1'b0;
       dc_move_ok_q      <= 1'b0;
       dc_swap_wr_q      <= 1'b0;
+      dc_inval_q        <= 1'b0;
+      dc_mnt_q          <= 1'b0;
+      dc_redirty_q      <= 1'b0;
+      dc_lock_q         <= 1'b0;
     end else begin
       sctl_valid_s8     <= lk_valid_s7;
       sctl_ecc_valid_s8 <= lk_valid_s7 && |lk_ecc_err;
@@ -623,6 +726,10 @@ module bslc_sctl_decide #(
       dc_move_q         <= lk_valid_s7 && lk_move;
       dc_move_ok_q      <= lk_has_victim;
       dc_swap_wr_q      <= lk_valid_s7 && lk_commit && lk_swap_wr;
+      dc_inval_q        <= lk_valid_s7 && lk_inval;
+      dc_mnt_q          <= lk_valid_s7 && lk_mnt;
+      dc_redirty_q      <= lk_valid_s7 && lk_redirty;
+      dc_lock_q         <= lk_valid_s7 && lk_mnt && lk_commit && mn_lock;
     end
   end
 
@@ -634,8 +741,10 @@ module bslc_sctl_decide #(
   assign sctl_ev_miss_s8 = dc_keep && dc_ev_miss_q;
   assign sctl_tag_we_s8 = dc_replay_q ? dc_err_q : (dc_op_we_q | dc_err_q);
   assign sctl_mshr_alloc_s8 = dc_keep && dc_mshr_alloc_q;
-  assign sctl_pass_release_s8 = dc_keep && dc_pass_q;
-  assign sctl_pass_again_s8 = dc_replay_q && dc_pass_q;
+  assign sctl_pass_release_s8 = dc_keep && dc_pass_q && !dc_retry_q;
+  assign sctl_pass_again_s8 = dc_pass_q && (dc_replay_q || dc_retry_q);
+  assign sctl_inval_release_s8 = dc_keep && dc_inval_q;
+  assign sctl_inval_again_s8 = dc_replay_q && dc_inval_q;
   assign sctl_q1_valid_s8 = dc_keep && dc_q1_use_q;
   assign sctl_q2_valid_s8 = dc_keep && dc_q2_use_q;
   assign sctl_retry_push_s8 = (dc_demand_q || dc_replay_src_q) && (dc_retry_q || dc_replay_q);
@@ -653,6 +762,12 @@ module bslc_sctl_decide #(
   assign sctl_move_commit_s8 = dc_keep && dc_move_q && dc_move_ok_q;
   assign sctl_move_fail_s8 = dc_move_q && (dc_replay_q || !dc_move_ok_q);
   assign sctl_swap_wr_s8 = dc_keep && dc_swap_wr_q;
+  assign sctl_mnt_res_valid_s8 = dc_mnt_q;
+  assign sctl_mnt_res_again_s8 = dc_replay_q || dc_retry_q;
+  assign sctl_mnt_res_wb_s8 = dc_keep && dc_mnt_q && dc_q1_use_q;
+  assign sctl_mnt_res_lock_s8 = dc_keep && dc_lock_q;
+  assign sctl_wbt_release_s8 = dc_keep && dc_redirty_q && !dc_retry_q;
+  assign sctl_wbt_again_s8 = dc_redirty_q && (dc_replay_q || dc_retry_q);
 
   // A bank with an error gets its corrected entry, or an invalid one when the
   // error is uncorrectable.
@@ -680,6 +795,12 @@ module bslc_sctl_decide #(
     sctl_ecc_tag_s8        <= lk_corr[TE_W*lk_ecc_bank+BSLC_TE_TAG_LSB+:BSLC_TAG_W];
     sctl_cap_vec_s8        <= lk_cap_vec;
     sctl_swap_wr_trk_s8    <= lk_trk_line_holder;
+    sctl_mnt_res_kind_s8   <= lk_sub;
+    sctl_mnt_res_bank_s8   <= lk_op_s7[SCTL_OP_AUX_LSB+:4];
+    sctl_mnt_res_pend_s8   <= mn_pend;
+    sctl_mnt_lock_bank_s8  <= mn_lock_bank;
+    sctl_mnt_lock_row_s8   <= mn_lock_row;
+    sctl_mnt_lock_tag_s8   <= mn_lock_tag;
     for (b = 0; b < 16; b = b + 1) begin
       if (lk_ecc_double[b]) begin
         sctl_tag_entry_s8[TE_W*b+:TE_W] <= {TE_W{1'b0}};

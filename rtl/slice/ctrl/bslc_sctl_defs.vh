@@ -85,6 +85,10 @@ localparam SCTL_Q_WRITE_BIT   = 83;   // the request is a write
 localparam SCTL_Q_TRK_LSB     = 84;
 localparam SCTL_Q_LOC2_LSB    = 88;
 localparam SCTL_Q_W           = 102;
+// A victim read carries its maintenance flags in the tracker field, which
+// only swap ops use otherwise.
+localparam SCTL_Q_MNT_BIT     = SCTL_Q_TRK_LSB;      // the writeback belongs to maintenance
+localparam SCTL_Q_KEEP_BIT    = SCTL_Q_TRK_LSB + 1;  // a clean, the line stays resident
 localparam SCTL_Q_DEPTH       = 16;
 
 // PIPELINE
@@ -99,3 +103,15 @@ localparam SCTL_PTR_W      = 11;      // relocation pointer, 0 to ROWS
 localparam SCTL_PTR_GROUPS = 4;       // pointer copies, one per four banks
 localparam SCTL_RELOC_WAIT = 20;      // cycles from a stop or a pointer step to a capture
 localparam SCTL_OWNER_W    = 5;       // owner record of a location, valid and partition
+
+// MAINTENANCE
+localparam [1:0] SCTL_MNT_CLEAN     = 2'd1;
+localparam [1:0] SCTL_MNT_INVAL     = 2'd2;
+localparam [1:0] SCTL_MNT_CLEAN_INV = 2'd3;
+localparam [1:0] SCTL_MNT_RANGE     = 2'd0;
+localparam [1:0] SCTL_MNT_PART      = 2'd1;
+localparam [1:0] SCTL_MNT_ALL       = 2'd2;
+localparam SCTL_MNT_WALK_GROUPS = 1024;  // address walk up to this many groups of four lines
+localparam SCTL_MNT_QUEUE       = 16;    // lines of the address walk in flight or to retry
+localparam SCTL_MNT_LOCKS       = 8;     // cleans whose line stays resident, per slice
+localparam SCTL_MNT_URGENT      = 15;    // cycles of waiting before maintenance goes first

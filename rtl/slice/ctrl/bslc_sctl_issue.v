@@ -44,6 +44,17 @@ module bslc_sctl_issue #(
     input [      3:0] reloc_part,
     input [ROW_W-1:0] reloc_row,
 
+    // redirty passes and maintenance
+    input             wbt_pass_req,
+    input [      5:0] wbt_pass_idx,
+    input [     31:0] wbt_pass_line,
+    input             mnt_req,
+    input [      2:0] mnt_kind,
+    input [     31:0] mnt_tag,
+    input [ROW_W-1:0] mnt_row,
+    input [      3:0] mnt_bank,
+    input             mnt_data,
+
     // credit returns
     input       mshr_ret_s8,
     input       wbt_ret_s8,
@@ -54,7 +65,10 @@ module bslc_sctl_issue #(
     input       sdat_dop_credit,
 
     // S0 outputs
-    output        take_pass,
+    output        take_pass,       // any pass
+    output        take_mshr_pass,
+    output        take_wbt_pass,
+    output        take_mnt,
     output        take_replay,
     output        take_demand,
     output        take_reloc,
@@ -141,17 +155,42 @@ module bslc_sctl_issue #(
   // an MSHR freed while the oldest ready retry entry waits is kept for it.
   wire issue_reloc_first = reloc_req && reloc_overdue;
 
-  assign take_pass = issue_run && mshr_pass_req;
-  assign take_replay = issue_run && !mshr_pass_req && retry_sel_valid && issue_credits;
-  assign take_demand = issue_run && !mshr_pass_req && !retry_sel_valid && !issue_reloc_first &&
+  // MAINTENANCE SHARE
+  // Maintenance that has waited SCTL_MNT_URGENT cycles goes ahead of replays,
+  // relocation and demand, and holds them back until its credits are there.
+  // Otherwise it takes only a slot that nothing else wants.
+  reg  [3:0] issue_mnt_wait_q;
+  wire issue_mnt_credits = !mnt_data || issue_data_credits;
+  wire issue_pass_any = mshr_pass_req || wbt_pass_req;
+  wire issue_mnt_urgent = mnt_req && (issue_mnt_wait_q == SCTL_MNT_URGENT[3:0]);
+  wire issue_open = issue_run && !issue_pass_any && !issue_mnt_urgent;
+
+  assign take_mshr_pass = issue_run && mshr_pass_req;
+  assign take_wbt_pass = issue_run && !mshr_pass_req && wbt_pass_req;
+  assign take_replay = issue_open && retry_sel_valid && issue_credits;
+  assign take_demand = issue_open && !retry_sel_valid && !issue_reloc_first &&
       !issue_in_empty && issue_credits && (issue_retry_avail_q != 6'd0);
-  assign take_reloc = issue_run && !mshr_pass_req && !retry_sel_valid && reloc_req &&
+  assign take_reloc = issue_open && !retry_sel_valid && reloc_req &&
       issue_reloc_credits && (issue_reloc_first || issue_in_empty ||
                               !(issue_credits && (issue_retry_avail_q != 6'd0)));
+  assign take_mnt = issue_run && !issue_pass_any && mnt_req && issue_mnt_credits &&
+      (issue_mnt_urgent || (!retry_sel_valid && !reloc_req && issue_in_empty));
+  assign take_pass = take_mshr_pass || take_wbt_pass || take_mnt;
   assign take_any = take_pass || take_replay || take_demand || take_reloc;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_mnt_wait_q <= 4'd0;
+    end else if (!mnt_req || take_mnt) begin
+      issue_mnt_wait_q <= 4'd0;
+    end else if (!issue_mnt_urgent) begin
+      issue_mnt_wait_q <= issue_mnt_wait_q + 4'd1;
+    end
+  end
+
   wire issue_take_mshr = take_replay || take_demand;
-  wire issue_take_data = take_replay || take_demand || (take_reloc && !reloc_capture);
+  wire issue_take_data = take_replay || take_demand || (take_reloc && !reloc_capture) ||
+      (take_mnt && mnt_data);
 
   // S0 OP
   reg [SCTL_OP_W-1:0] issue_op;
@@ -159,8 +198,22 @@ module bslc_sctl_issue #(
     issue_op = {SCTL_OP_W{1'b0}};
     if (mshr_pass_req) begin
       issue_op[SCTL_OP_SRC_LSB+:2]                           = SCTL_SRC_PASS;
+      issue_op[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W]               = SCTL_PASS_INVAL;
       issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]               = mshr_pass_idx;
       issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W] = mshr_pass_line;
+    end else if (wbt_pass_req) begin
+      issue_op[SCTL_OP_SRC_LSB+:2]                           = SCTL_SRC_PASS;
+      issue_op[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W]               = SCTL_PASS_REDIRTY;
+      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]               = wbt_pass_idx;
+      issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W] = wbt_pass_line;
+    end else if (take_mnt) begin
+      // The reference bit tells S8 whether the op holds data credits.
+      issue_op[SCTL_OP_SRC_LSB+:2]                           = SCTL_SRC_PASS;
+      issue_op[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W]               = mnt_kind;
+      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]               = {5'd0, mnt_data};
+      issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W] = mnt_tag;
+      issue_op[SCTL_OP_ROW_LSB+:ROW_W]                       = mnt_row;
+      issue_op[SCTL_OP_AUX_LSB+:4]                           = mnt_bank;
     end else if (retry_sel_valid) begin
       issue_op[SCTL_OP_SRC_LSB+:2]             = SCTL_SRC_REPLAY;
       issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W] = {1'b0, retry_sel_slot};

@@ -13,6 +13,7 @@ module bslc_sctl_lookup #(
     // registered lock results and the stopped row
     input [15:0] mshr_loc_lock_s7,
     input [15:0] trk_loc_lock_s7,
+    input [15:0] mnt_loc_lock_s7,
     input [15:0] stop_vec_s7,
     input        over_cap_s7,
     input [ 7:0] prng_bits,
@@ -122,7 +123,7 @@ module bslc_sctl_lookup #(
   // An over-cap partition replaces its own line when one is unlocked.
   // Otherwise invalid unlocked ways come first, then any unlocked way. No
   // demand fill goes to the stopped row.
-  wire [15:0] lk_unlocked = ~mshr_loc_lock_s7 & ~trk_loc_lock_s7;
+  wire [15:0] lk_unlocked = ~mshr_loc_lock_s7 & ~trk_loc_lock_s7 & ~mnt_loc_lock_s7;
   wire [15:0] lk_cand = lk_unlocked & ~stop_vec_s7;
   wire [15:0] lk_cand_own = lk_cand & lk_own;
   wire [15:0] lk_cand_inv = lk_cand & ~lk_valid_c;

@@ -150,6 +150,9 @@ module bslc_sctl_pipe #(
   wire              pipe_reloc_i3 = (pipe_op_i3_q[SCTL_OP_SRC_LSB+:2] == SCTL_SRC_RELOC);
   wire              pipe_capture_i3 = pipe_reloc_i3 && pipe_op_i3_q[SCTL_OP_CAPTURE_BIT];
   wire [       3:0] pipe_trk_i3 = pipe_op_i3_q[SCTL_OP_REF_LSB+:4];
+  wire [       2:0] pipe_sub_i3 = pipe_op_i3_q[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W];
+  wire              pipe_mnt_row_i3 = (pipe_op_i3_q[SCTL_OP_SRC_LSB+:2] == SCTL_SRC_PASS) &&
+      ((pipe_sub_i3 == SCTL_PASS_MNT_ROW) || (pipe_sub_i3 == SCTL_PASS_MNT_ENTRY));
   reg  [      15:0] pipe_slot_now_i3;
   reg  [      15:0] pipe_slot_step_i3;
   reg  [      15:0] pipe_fixed_i3;
@@ -160,9 +163,10 @@ module bslc_sctl_pipe #(
           ({1'b0, pipe_rows_cur_i3[ROW_W*b+:ROW_W]} < pipe_ptr_q[b/4]));
       pipe_slot_step_i3[b] = kc_epoch ^ (kc_trans_active &&
           ({1'b0, pipe_rows_cur_i3[ROW_W*b+:ROW_W]} < pipe_ptr_next_q[b/4]));
-      // A row capture reads its row in every bank, a destination pass its
-      // source row in the source bank.
-      pipe_fixed_i3[b] = pipe_capture_i3 || (pipe_reloc_i3 && (pipe_trk_i3 == b[3:0]));
+      // A row capture and a maintenance row or entry step read their row in
+      // every bank, a destination pass its source row in the source bank.
+      pipe_fixed_i3[b] = pipe_capture_i3 || pipe_mnt_row_i3 ||
+          (pipe_reloc_i3 && (pipe_trk_i3 == b[3:0]));
     end
   end
 

@@ -14,7 +14,11 @@ module bslc_sctl_poison #(
     input             poison_clear,
     input [LINES-1:0] poison_clear_vec,
 
-    output poison_overflow
+    output poison_overflow,
+
+    // table view for the maintenance sweep
+    output [   LINES-1:0] poison_valid,
+    output [LINES*32-1:0] poison_tags
 );
 
   reg     [LINES-1:0] poison_valid_q;
@@ -69,5 +73,13 @@ module bslc_sctl_poison #(
 
   assign poison_match_s7 = poison_match_q & poison_valid_q;
   assign poison_overflow = poison_overflow_q;
+  assign poison_valid    = poison_valid_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < LINES; g = g + 1) begin : g_view
+      assign poison_tags[32*g+:32] = poison_tag_q[g];
+    end
+  endgenerate
 
 endmodule

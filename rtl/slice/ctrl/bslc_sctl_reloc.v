@@ -11,6 +11,10 @@ module bslc_sctl_reloc #(
     input [15:0] cfg_reloc_period,
     input        take_demand,
 
+    // maintenance holds relocation at a row boundary
+    input        mnt_reloc_pause,
+    output       reloc_paused,
+
     // op request to S0
     output             reloc_req,
     output             reloc_overdue,
@@ -91,8 +95,13 @@ module bslc_sctl_reloc #(
   wire reloc_period_end = reloc_count && ((reloc_access_q + 16'd1) >= reloc_period);
   wire                  reloc_step = cap_commit_s8;
 
+  // While maintenance holds relocation the debt stops at two rows, so the
+  // catch-up after an array walk takes no more slots ahead of demand than an
+  // ordinary overdue row.
+  localparam [SCTL_PTR_W-1:0] PAUSE_DEBT = 2;
+  wire reloc_debt_full = (reloc_debt_q == LAST_PTR) || (mnt_reloc_pause && (reloc_debt_q >= PAUSE_DEBT));
   wire [SCTL_PTR_W-1:0] reloc_debt_next = !kc_trans_active ? {SCTL_PTR_W{1'b0}} :
-      reloc_debt_q + {{(SCTL_PTR_W - 1) {1'b0}}, reloc_period_end && (reloc_debt_q != LAST_PTR)} -
+      reloc_debt_q + {{(SCTL_PTR_W - 1) {1'b0}}, reloc_period_end && !reloc_debt_full} -
       {{(SCTL_PTR_W - 1) {1'b0}}, reloc_step};
   assign reloc_ptr_next = !kc_trans_active ? {SCTL_PTR_W{1'b0}} :
       reloc_ptr_q + {{(SCTL_PTR_W - 1) {1'b0}}, reloc_step};
@@ -176,7 +185,11 @@ module bslc_sctl_reloc #(
   end
 
   wire reloc_capture_ready = reloc_stop_q && (reloc_wait_q == WAIT_DONE) &&
-      !reloc_capture_busy_q && (trk_busy_q == 16'd0) && !mshr_row_busy;
+      !reloc_capture_busy_q && (trk_busy_q == 16'd0) && !mshr_row_busy && !mnt_reloc_pause;
+
+  // No capture starts under the pause, so once the last one has committed
+  // and its moves are done no line is in motion.
+  assign reloc_paused = mnt_reloc_pause && !reloc_capture_busy_q && (trk_busy_q == 16'd0);
   wire reloc_move_ready = |trk_pend_q;
 
   assign reloc_req     = reloc_capture_ready || reloc_move_ready;

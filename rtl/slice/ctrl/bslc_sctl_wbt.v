@@ -10,7 +10,16 @@ module bslc_sctl_wbt #(
 
     input  [      31:0] wbt_cmp_tag_s6,
     output [  WBTS-1:0] wbt_match_s7,
-    output [WBTS*2-1:0] wbt_gen
+    output [WBTS*2-1:0] wbt_gen,
+
+    // redirty passes of failed cleans
+    input  [WBTS-1:0] sdat_wbt_redirty,
+    output            wbt_pass_req,
+    output [     5:0] wbt_pass_idx,
+    output [    31:0] wbt_pass_line,
+    input             wbt_pass_take,
+    input             wbt_pass_again,
+    input  [     5:0] wbt_pass_idx_s8
 );
 
   // GENERATIONS
@@ -49,5 +58,40 @@ module bslc_sctl_wbt #(
   endgenerate
 
   assign wbt_match_s7 = wbt_match_q;
+
+  // REDIRTY REQUESTS
+  // A tracker whose clean failed keeps its line lock and asks for one pass.
+  // The request stays taken until the tracker is released, or the pass goes
+  // again.
+  reg [WBTS-1:0] wbt_pass_busy_q;
+  reg [     5:0] wbt_pass_idx_c;
+  wire [WBTS-1:0] wbt_pass_want = sdat_wbt_redirty & ~wbt_pass_busy_q;
+
+  always @* begin
+    wbt_pass_idx_c = 6'd0;
+    for (t = WBTS - 1; t >= 0; t = t - 1) begin
+      if (wbt_pass_want[t]) begin
+        wbt_pass_idx_c = t[5:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbt_pass_busy_q <= {WBTS{1'b0}};
+    end else begin
+      for (t = 0; t < WBTS; t = t + 1) begin
+        if (wbt_pass_take && (wbt_pass_idx_c == t[5:0])) begin
+          wbt_pass_busy_q[t] <= 1'b1;
+        end else if (!sdat_wbt_redirty[t] || (wbt_pass_again && (wbt_pass_idx_s8 == t[5:0]))) begin
+          wbt_pass_busy_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign wbt_pass_req  = |wbt_pass_want;
+  assign wbt_pass_idx  = wbt_pass_idx_c;
+  assign wbt_pass_line = sdat_wbt_tag[32*wbt_pass_idx_c+:32];
 
 endmodule

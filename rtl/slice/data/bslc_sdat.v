@@ -59,6 +59,16 @@ module bslc_sdat #(
     output                 sdat_poison_add,
     output [         31:0] sdat_poison_tag,
 
+    // FAILED CLEANS AND MAINTENANCE WRITEBACKS
+    output [WBTS-1:0] sdat_wbt_redirty,
+    input             sctl_wbt_release,
+    input  [     5:0] sctl_wbt_release_idx,
+    output            sdat_mnt_wb_done,
+    output            sdat_mnt_wb_keep,
+    output [    31:0] sdat_mnt_wb_tag,
+    output            sdat_mnt_wb_drop,
+    output            sdat_mnt_wb_err,
+
     // RESPONSES
     output         sl_rsp_valid,
     output [ 10:0] sl_rsp_meta,
@@ -204,10 +214,21 @@ module bslc_sdat #(
       .alloc_around  (sctl_dop_kind == BSLC_DOP_WR_AROUND),
       .alloc_port    (sctl_dop_port),
       .alloc_token   (sctl_dop_token),
+      // A victim read of maintenance flags itself in the tracker field.
+      .alloc_mnt     (sctl_dop_trk[0]),
+      .alloc_keep    (sctl_dop_trk[1]),
       .alloc_trk     (trk_alloc_idx),
       .wbt_valid     (sdat_wbt_valid),
       .wbt_tag       (sdat_wbt_tag),
       .credit        (sdat_wbt_credit),
+      .wbt_redirty   (sdat_wbt_redirty),
+      .release_valid (sctl_wbt_release),
+      .release_trk   (sctl_wbt_release_idx),
+      .mnt_done      (sdat_mnt_wb_done),
+      .mnt_keep      (sdat_mnt_wb_keep),
+      .mnt_tag       (sdat_mnt_wb_tag),
+      .mnt_drop      (sdat_mnt_wb_drop),
+      .mnt_err       (sdat_mnt_wb_err),
       .ent_free_count(ent_free_count),
       .ent_valid     (ent_valid),
       .ent_errout    (ent_errout),

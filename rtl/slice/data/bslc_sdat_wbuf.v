@@ -13,12 +13,24 @@ module bslc_sdat_wbuf #(
     input         alloc_around,
     input  [ 1:0] alloc_port,
     input  [ 6:0] alloc_token,
+    input         alloc_mnt,    // a writeback of maintenance
+    input         alloc_keep,   // a clean, whose line stays resident
     output [ 5:0] alloc_trk,
 
     // LOCK VIEW AND CREDIT
     output [     WBTS-1:0] wbt_valid,
     output [WBTS*32-1 : 0] wbt_tag,
     output                 credit,
+
+    // FAILED CLEANS AND MAINTENANCE WRITEBACKS
+    output [WBTS-1:0] wbt_redirty,
+    input             release_valid,
+    input  [     5:0] release_trk,
+    output            mnt_done,
+    output            mnt_keep,
+    output [    31:0] mnt_tag,
+    output            mnt_drop,
+    output            mnt_err,
 
     // LINE-DATA ENTRIES
     output [  4:0] ent_free_count,
@@ -74,6 +86,10 @@ module bslc_sdat_wbuf #(
   reg     [WBTS-1:0] trk_valid_q;
   reg     [WBTS-1:0] trk_around_q;
   reg     [WBTS-1:0] trk_errout_q;
+  reg     [WBTS-1:0] trk_mnt_q;
+  reg     [WBTS-1:0] trk_keep_q;
+  reg     [WBTS-1:0] trk_hold_q;  // a failed clean waits for its redirty pass
+  reg     [WBTS-1:0] trk_rel_q;  // its pass has committed
   reg     [    31:0] trk_tag_q    [0:WBTS-1];
   reg     [     1:0] trk_port_q   [0:WBTS-1];
   reg     [     6:0] trk_token_q  [0:WBTS-1];
@@ -109,8 +125,25 @@ module bslc_sdat_wbuf #(
   wire                      bh_ack = trk_around_q[bh_trk];
   wire                      bh_err = bh_resp[1];
   wire                      bh_eo = trk_errout_q[bh_trk];
-  wire                      bh_block = drop_valid || (bh_ack && ack_busy);
+  wire                      bh_keep = trk_keep_q[bh_trk];
+
+  // RELEASE OF A FAILED CLEAN
+  // A release waits for a cycle without a drop and holds the B queue in its
+  // own cycle, so at most one tracker is freed per cycle and the credit pulse
+  // counts every one.
+  reg     [           5:0] rel_trk;
+  always @(*) begin
+    rel_trk = 6'd0;
+    for (i = WBTS - 1; i >= 0; i = i - 1) begin
+      if (trk_rel_q[i]) rel_trk = i[5:0];
+    end
+  end
+  wire                      rel_go = |trk_rel_q && !drop_valid;
+  wire                      drop_keep = drop_valid && trk_keep_q[drop_trk];
+
+  wire                      bh_block = drop_valid || rel_go || (bh_ack && ack_busy);
   wire                      b_pop = !bq_empty && !bh_block;
+  wire                      b_hold = b_pop && bh_err && bh_keep;
 
   bslc_fifo #(
       .WIDTH(8),
@@ -132,6 +165,10 @@ module bslc_sdat_wbuf #(
       trk_valid_q  <= {WBTS{1'b0}};
       trk_around_q <= {WBTS{1'b0}};
       trk_errout_q <= {WBTS{1'b0}};
+      trk_mnt_q    <= {WBTS{1'b0}};
+      trk_keep_q   <= {WBTS{1'b0}};
+      trk_hold_q   <= {WBTS{1'b0}};
+      trk_rel_q    <= {WBTS{1'b0}};
       eo_busy_q    <= 1'b0;
       eo_trk_q     <= 6'd0;
       for (i = 0; i < WBTS; i = i + 1) begin
@@ -145,6 +182,8 @@ module bslc_sdat_wbuf #(
           trk_valid_q[i]  <= 1'b1;
           trk_around_q[i] <= alloc_around;
           trk_errout_q[i] <= 1'b0;
+          trk_mnt_q[i]    <= alloc_mnt;
+          trk_keep_q[i]   <= alloc_keep;
           trk_tag_q[i]    <= alloc_tag;
           trk_port_q[i]   <= alloc_port;
           trk_token_q[i]  <= alloc_token;
@@ -152,9 +191,19 @@ module bslc_sdat_wbuf #(
           trk_valid_q[i]  <= 1'b1;
           trk_around_q[i] <= 1'b0;
           trk_errout_q[i] <= 1'b1;
+          trk_mnt_q[i]    <= 1'b0;
+          trk_keep_q[i]   <= 1'b0;
           trk_tag_q[i]    <= ent_tag;
-        end else if ((b_pop && bh_trk == i[5:0]) || (drop_valid && drop_trk == i[5:0])) begin
+        end else if ((b_hold && bh_trk == i[5:0]) || (drop_keep && drop_trk == i[5:0])) begin
+          trk_hold_q[i] <= 1'b1;
+        end else if ((b_pop && bh_trk == i[5:0]) || (drop_valid && drop_trk == i[5:0]) ||
+                     (rel_go && rel_trk == i[5:0])) begin
           trk_valid_q[i] <= 1'b0;
+          trk_hold_q[i]  <= 1'b0;
+          trk_rel_q[i]   <= 1'b0;
+        end
+        if (release_valid && release_trk == i[5:0]) begin
+          trk_rel_q[i] <= 1'b1;
         end
       end
       if (eo_alloc) begin
@@ -179,7 +228,7 @@ module bslc_sdat_wbuf #(
   reg credit_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) credit_q <= 1'b0;
-    else credit_q <= (b_pop && !bh_eo) || drop_valid;
+    else credit_q <= (b_pop && !bh_eo && !b_hold) || (drop_valid && !drop_keep) || rel_go;
   end
 
   assign credit       = credit_q;
@@ -190,10 +239,27 @@ module bslc_sdat_wbuf #(
   assign b_wait       = !bq_empty && bh_block;
   // A failed write-around answers its requester on B and lost no cached data,
   // so its line is not poisoned.
-  assign poison_valid = drop_valid || (b_pop && bh_err && !bh_ack);
+  assign poison_valid = (drop_valid && !drop_keep) || (b_pop && bh_err && !bh_ack && !bh_keep);
   assign poison_tag   = drop_valid ? trk_tag_q[drop_trk] : trk_tag_q[bh_trk];
   assign ev_wb_err    = b_pop && bh_err && !bh_eo && !bh_ack;
   assign ev_fill_loss = b_pop && bh_err && bh_eo;
+
+  // A failed clean is reported when it fails and counted as done when its
+  // tracker is released.
+  assign wbt_redirty = trk_hold_q & ~trk_rel_q;
+  assign mnt_done    = (b_pop && trk_mnt_q[bh_trk] && !b_hold) || (rel_go && trk_mnt_q[rel_trk]);
+  assign mnt_keep    = rel_go ? trk_keep_q[rel_trk] : bh_keep;
+  assign mnt_tag     = rel_go ? trk_tag_q[rel_trk] : trk_tag_q[bh_trk];
+  assign mnt_drop    = drop_valid && trk_mnt_q[drop_trk] && !drop_keep;
+
+  // The error report crosses the block to the register file, so it leaves
+  // from a flop.
+  reg mnt_err_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mnt_err_q <= 1'b0;
+    else mnt_err_q <= (b_pop && bh_err && trk_mnt_q[bh_trk]) || (drop_valid && trk_mnt_q[drop_trk]);
+  end
+  assign mnt_err = mnt_err_q;
 
   // LINE-DATA ENTRY STATE
   reg  [  ENTRIES-1:0] ent_busy_q;
