@@ -20,6 +20,7 @@ rtl/port/bslc_port.v
 rtl/regs/bslc_regs_ecc.v
 rtl/regs/bslc_regs_irq.v
 rtl/regs/bslc_regs_cnt.v
+rtl/regs/bslc_regs_mnt.v
 rtl/regs/bslc_regs.v
 rtl/common/bslc_rst_sync.v
 rtl/idf/bslc_idf_cipher.v

@@ -19,9 +19,8 @@ module bslc_regs (
     st_epoch_done,
     sl_reloc_ptr,
     sl_loss,
-    mnt_done,
-    mnt_slice_done,
-    mnt_wb_error,
+    sl_mnt_done,
+    sl_mnt_wb_err,
     ev_hit_valid,
     ev_hit_part,
     ev_miss_valid,
@@ -65,7 +64,6 @@ module bslc_regs (
   parameter MSHRS = 64;
   parameter WBTS = 64;
   parameter RETRY_DEPTH = 32;
-  parameter MNT_ENGINE = 0;  // 0 refuses every maintenance start
 
   // Shared include files hold more constants than one module uses.
   /* verilator lint_off UNUSEDPARAM */
@@ -130,10 +128,9 @@ module bslc_regs (
   input [NS*PTR_W-1:0] sl_reloc_ptr;
   input [NS-1:0] sl_loss;
 
-  // maintenance engine
-  input mnt_done;
-  input [NS-1:0] mnt_slice_done;
-  input mnt_wb_error;
+  // maintenance reports of the slices
+  input [NS-1:0] sl_mnt_done;
+  input [NS-1:0] sl_mnt_wb_err;
 
   // slice events, slice s in field s
   input [NS-1:0] ev_hit_valid;
@@ -180,15 +177,14 @@ module bslc_regs (
   reg [PERIOD_W-1:0] regs_reloc_period_q;
   reg [PTR_W-1:0] regs_reloc_ptr_q;
   reg [NS-1:0] regs_loss_clear_q;
-  reg regs_mnt_start_q;
   reg [OP_W-1:0] regs_mnt_op_q;
   reg [SCOPE_W-1:0] regs_mnt_scope_q;
   reg [BSLC_PART_W-1:0] regs_mnt_part_q;
-  reg regs_mnt_busy_q;
-  reg regs_mnt_done_q;
-  reg regs_mnt_rejected_q;
-  reg regs_mnt_wb_error_q;
-  reg [NS-1:0] regs_mnt_slice_done_q;
+  wire regs_mnt_busy_q;
+  wire regs_mnt_done_q;
+  wire regs_mnt_rejected_q;
+  wire regs_mnt_wb_error_q;
+  wire [NS-1:0] regs_mnt_slice_done_q;
   reg [ADDR_L_W-1:0] regs_mnt_lo_l_q;
   reg [ADDR_H_W-1:0] regs_mnt_lo_h_q;
   reg [ADDR_L_W-1:0] regs_mnt_hi_l_q;
@@ -380,18 +376,37 @@ module bslc_regs (
   // A write merges into the current read value of the addressed register.
   wire [DATA_W-1:0] regs_wvalue = (regs_rdata & ~regs_bytes) | regs_set_bits;
 
-  // MAINTENANCE START
+  // MAINTENANCE SEQUENCER
   // A refused start leaves MNT_CTRL as it was and only sets REJECTED.
   wire [OP_W-1:0] regs_start_op = regs_wvalue[BSLC_MNT_CTRL_OP_LSB+:OP_W];
   wire [SCOPE_W-1:0] regs_start_scope = regs_wvalue[BSLC_MNT_CTRL_SCOPE_LSB+:SCOPE_W];
   wire regs_start_req = regs_wr_mnt_ctrl && regs_set_bits[BSLC_MNT_CTRL_START_LSB];
-  wire regs_start_legal = (MNT_ENGINE != 0) && !regs_mnt_busy_q && (regs_start_op != 2'd0) &&
-      (regs_start_scope != 2'd3);
-  wire regs_mnt_start = regs_start_req && regs_start_legal;
-  wire regs_mnt_refuse = regs_start_req && !regs_start_legal;
+  // Only an accepted start is acted on.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire regs_mnt_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire regs_mnt_refuse;
+  wire regs_mnt_valid;
+  wire regs_mnt_finish;
 
-  // Engine reports count only while an accepted operation runs.
-  wire regs_mnt_finish = mnt_done && regs_mnt_busy_q;
+  bslc_regs_mnt u_mnt (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_req     (regs_start_req),
+      .start_op      (regs_start_op),
+      .start_scope   (regs_start_scope),
+      .sl_mnt_done   (sl_mnt_done),
+      .sl_mnt_wb_err (sl_mnt_wb_err),
+      .mnt_start     (regs_mnt_start),
+      .mnt_refuse    (regs_mnt_refuse),
+      .mnt_valid     (regs_mnt_valid),
+      .mnt_busy      (regs_mnt_busy_q),
+      .mnt_done      (regs_mnt_done_q),
+      .mnt_rejected  (regs_mnt_rejected_q),
+      .mnt_wb_error  (regs_mnt_wb_error_q),
+      .mnt_slice_done(regs_mnt_slice_done_q),
+      .mnt_finish    (regs_mnt_finish)
+  );
 
   // CONTROL AND CONFIGURATION
   always @(posedge clk or negedge rst_n) begin : b_config
@@ -401,7 +416,6 @@ module bslc_regs (
       regs_reloc_period_q <= BSLC_RELOC_PERIOD_RESET[PERIOD_W-1:0];
       regs_reloc_ptr_q    <= {PTR_W{1'b0}};
       regs_loss_clear_q   <= {NS{1'b0}};
-      regs_mnt_start_q    <= 1'b0;
       regs_mnt_op_q       <= {OP_W{1'b0}};
       regs_mnt_scope_q    <= {SCOPE_W{1'b0}};
       regs_mnt_part_q     <= {BSLC_PART_W{1'b0}};
@@ -414,7 +428,6 @@ module bslc_regs (
         regs_cap_q[i]    <= BSLC_PART_CAP_RESET[CAP_W-1:0];
       end
     end else begin
-      regs_mnt_start_q  <= regs_mnt_start;
       regs_reloc_ptr_q  <= regs_ptr_low;
       regs_loss_clear_q <= regs_wr_loss ? regs_set_bits[BSLC_LOSS_SLICE_LSB+:NS] : {NS{1'b0}};
       if (regs_wr_ctrl) begin
@@ -447,37 +460,6 @@ module bslc_regs (
         if (regs_wr_cap && regs_arr_part == i[BSLC_PART_W-1:0]) begin
           regs_cap_q[i] <= regs_wvalue[CAP_W-1:0];
         end
-      end
-    end
-  end
-
-  // MAINTENANCE STATUS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_mnt_busy_q       <= 1'b0;
-      regs_mnt_done_q       <= 1'b0;
-      regs_mnt_rejected_q   <= 1'b0;
-      regs_mnt_wb_error_q   <= 1'b0;
-      regs_mnt_slice_done_q <= {NS{1'b0}};
-    end else if (regs_mnt_start) begin
-      regs_mnt_busy_q       <= 1'b1;
-      regs_mnt_done_q       <= 1'b0;
-      regs_mnt_rejected_q   <= 1'b0;
-      regs_mnt_wb_error_q   <= 1'b0;
-      regs_mnt_slice_done_q <= {NS{1'b0}};
-    end else begin
-      if (regs_mnt_finish) begin
-        regs_mnt_busy_q <= 1'b0;
-        regs_mnt_done_q <= 1'b1;
-      end
-      if (regs_mnt_refuse) begin
-        regs_mnt_rejected_q <= 1'b1;
-      end
-      if (mnt_wb_error && regs_mnt_busy_q) begin
-        regs_mnt_wb_error_q <= 1'b1;
-      end
-      if (regs_mnt_busy_q) begin
-        regs_mnt_slice_done_q <= regs_mnt_slice_done_q | mnt_slice_done;
       end
     end
   end
@@ -572,7 +554,7 @@ module bslc_regs (
   assign cfg_rekey_en     = regs_rekey_en_q;
   assign cfg_reloc_period = regs_period_used;
   assign cfg_loss_clear   = regs_loss_clear_q;
-  assign mnt_valid        = regs_mnt_start_q;
+  assign mnt_valid        = regs_mnt_valid;
   assign mnt_op           = regs_mnt_op_q;
   assign mnt_scope        = regs_mnt_scope_q;
   assign mnt_part         = regs_mnt_part_q;

@@ -359,11 +359,12 @@ module bslc_top (
   wire [BSLC_LA_W-1:0] mnt_lo;
   wire [BSLC_LA_W-1:0] mnt_hi;
 
-  // Slice outputs that the block does not use. The maintenance engine is not
-  // built, downstream R and B are always accepted by the merge, and the busy
-  // flags are read only by the testbench.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [BSLC_NUM_SLICES-1:0] sl_mnt_done;
+  wire [BSLC_NUM_SLICES-1:0] sl_mnt_wb_err;
+
+  // Slice outputs that the block does not use. Downstream R and B are always
+  // accepted by the merge, and the busy flags are read only by the testbench.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [BSLC_NUM_SLICES-1:0] sl_reloc_busy;
   wire [BSLC_NUM_SLICES-1:0] sl_m_rready;
   wire [BSLC_NUM_SLICES-1:0] sl_m_bready;
@@ -626,7 +627,8 @@ module bslc_top (
           .mnt_part(mnt_part),
           .mnt_lo(mnt_lo),
           .mnt_hi(mnt_hi),
-          .sl_mnt_done(sl_mnt_done[s])
+          .sl_mnt_done(sl_mnt_done[s]),
+          .sl_mnt_wb_err(sl_mnt_wb_err[s])
       );
     end
   endgenerate
@@ -765,8 +767,6 @@ module bslc_top (
   );
 
   // REGISTERS
-  // The build has no maintenance engine, so its status inputs are held idle.
-
   bslc_regs #(
       .BUILD      (BUILD),
       .ROWS       (ROWS),
@@ -793,9 +793,8 @@ module bslc_top (
       .st_epoch_done(kc_epoch_done),
       .sl_reloc_ptr(sl_reloc_ptr),
       .sl_loss(sl_loss),
-      .mnt_done(1'b0),
-      .mnt_slice_done(sl_mnt_done),
-      .mnt_wb_error(1'b0),
+      .sl_mnt_done(sl_mnt_done),
+      .sl_mnt_wb_err(sl_mnt_wb_err),
       .ev_hit_valid(ev_hit_valid),
       .ev_hit_part(ev_hit_part),
       .ev_miss_valid(ev_miss_valid),

@@ -2,6 +2,7 @@
 rtl/regs/bslc_regs_ecc.v
 rtl/regs/bslc_regs_irq.v
 rtl/regs/bslc_regs_cnt.v
+rtl/regs/bslc_regs_mnt.v
 rtl/regs/bslc_regs.v
 dv/checkers/bslc_regs_chk.sv
 dv/unit/regs/tb_regs.sv

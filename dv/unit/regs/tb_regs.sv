@@ -117,8 +117,7 @@ module tb_regs;
       .ROWS       (P_ROWS),
       .MSHRS      (P_MSHRS),
       .WBTS       (P_WBTS),
-      .RETRY_DEPTH(P_RETRY),
-      .MNT_ENGINE (1)
+      .RETRY_DEPTH(P_RETRY)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -139,9 +138,8 @@ module tb_regs;
       .sl_loss           (sl_loss),
       .st_epoch_count    (st_epoch_count),
       .st_epoch_done     (st_epoch_done),
-      .mnt_done          (mnt_done),
-      .mnt_slice_done    (mnt_slice_done),
-      .mnt_wb_error      (mnt_wb_error),
+      .sl_mnt_done       (mnt_slice_done | {NS{mnt_done}}),
+      .sl_mnt_wb_err     ({NS{mnt_wb_error}}),
       .ev_hit_valid      (ev_hit_valid),
       .ev_hit_part       (ev_hit_part),
       .ev_miss_valid     (ev_miss_valid),
@@ -200,9 +198,8 @@ module tb_regs;
       .sl_loss           (sl_loss),
       .st_epoch_count    (st_epoch_count),
       .st_epoch_done     (st_epoch_done),
-      .mnt_done          (mnt_done),
-      .mnt_slice_done    (mnt_slice_done),
-      .mnt_wb_error      (mnt_wb_error),
+      .sl_mnt_done       (mnt_slice_done | {NS{mnt_done}}),
+      .sl_mnt_wb_err     ({NS{mnt_wb_error}}),
       .ev_hit_valid      (ev_hit_valid),
       .ev_hit_part       (ev_hit_part),
       .ev_miss_valid     (ev_miss_valid),
@@ -716,7 +713,7 @@ module tb_regs;
     end
     expect_rd(12'h034, mnt_status(1, 0, 0, 0, 4'h0), "MNT_STATUS after a new START");
     pulse_mnt_done();
-    expect_rd(12'h034, mnt_status(0, 1, 0, 0, 4'h0), "MNT_STATUS second done");
+    expect_rd(12'h034, mnt_status(0, 1, 0, 0, 4'hF), "MNT_STATUS second done");
 
     // OP 0 and SCOPE 3 are refused and keep DONE
     mnt_write(32'h0000_0A11, n, op, scope, part);
@@ -725,14 +722,14 @@ module tb_regs;
       errors++;
     end
     expect_rd(12'h030, 32'h0000_0002, "MNT_CTRL after OP 0");
-    expect_rd(12'h034, mnt_status(0, 1, 1, 0, 4'h0), "MNT_STATUS after OP 0");
+    expect_rd(12'h034, mnt_status(0, 1, 1, 0, 4'hF), "MNT_STATUS after OP 0");
     mnt_write(32'h0000_051D, n, op, scope, part);
     if (n != 0) begin
       $error("START with SCOPE 3 gave a request");
       errors++;
     end
     expect_rd(12'h030, 32'h0000_0002, "MNT_CTRL after SCOPE 3");
-    expect_rd(12'h034, mnt_status(0, 1, 1, 0, 4'h0), "MNT_STATUS after SCOPE 3");
+    expect_rd(12'h034, mnt_status(0, 1, 1, 0, 4'hF), "MNT_STATUS after SCOPE 3");
 
     // a write without START stores the fields and keeps the status
     mnt_write(32'h0000_FF1C, n, op, scope, part);
@@ -741,7 +738,7 @@ module tb_regs;
       errors++;
     end
     expect_rd(12'h030, 32'h0000_0F1C, "MNT_CTRL without START");
-    expect_rd(12'h034, mnt_status(0, 1, 1, 0, 4'h0), "MNT_STATUS without START");
+    expect_rd(12'h034, mnt_status(0, 1, 1, 0, 4'hF), "MNT_STATUS without START");
 
     // engine reports while idle change nothing
     wr(12'h020, 32'h7F);
@@ -752,7 +749,7 @@ module tb_regs;
     mnt_slice_done <= 4'h0;
     mnt_wb_error   <= 1'b0;
     pulse_mnt_done();
-    expect_rd(12'h034, mnt_status(0, 1, 1, 0, 4'h0), "MNT_STATUS after idle reports");
+    expect_rd(12'h034, mnt_status(0, 1, 1, 0, 4'hF), "MNT_STATUS after idle reports");
     expect_rd(12'h020, 32'h0, "IRQ_STATUS after an idle done");
 
     // every OP and SCOPE from idle
@@ -768,7 +765,7 @@ module tb_regs;
         $error("OP %0d SCOPE %0d gave %0d requests", want_op, want_scope, n);
         errors++;
       end
-      expect_rd(12'h034, accept ? mnt_status(1, 0, 0, 0, 4'h0) : mnt_status(0, 1, 1, 0, 4'h0),
+      expect_rd(12'h034, accept ? mnt_status(1, 0, 0, 0, 4'h0) : mnt_status(0, 1, 1, 0, 4'hF),
                 $sformatf("MNT_STATUS for OP %0d SCOPE %0d", want_op, want_scope));
       if (accept) begin
         pulse_mnt_done();
@@ -780,39 +777,14 @@ module tb_regs;
     wr(12'h020, 32'h7F);
   endtask
 
-  // The shipped build has no maintenance engine and refuses every start.
+  // The shipped build with default parameters.
   task automatic test_build();
-    int n;
-    logic [1:0] op;
-    logic [1:0] scope;
-    logic [3:0] part;
     target = 1;
     expect_rd(12'h004, BUILD_DEFAULT_VALUE, "BUILD of the full-size skewed build");
     expect_rd(12'h034, 32'h0, "build MNT_STATUS reset");
-    for (int value = 0; value < 16; value++) begin
-      mnt_write({27'd0, 2'(value >> 2), 2'(value), 1'b1}, n, op, scope, part);
-      if (n != 0) begin
-        $error("build accepted START with OP %0d SCOPE %0d", value % 4, value / 4);
-        errors++;
-      end
-      expect_rd(12'h034, mnt_status(0, 0, 1, 0, 4'h0), "build MNT_STATUS refused");
-      expect_rd(12'h030, 32'h0, "build MNT_CTRL after a refused START");
-      expect_rd(12'h00C, {27'd0, key_ready, 1'b0, st_transition, kc_epoch, blk_init_done},
-                "build STATUS after a refused START");
-    end
-    @(posedge clk);
-    mnt_slice_done <= 4'hF;
-    mnt_wb_error   <= 1'b1;
-    mnt_done       <= 1'b1;
-    @(posedge clk);
-    mnt_slice_done <= 4'h0;
-    mnt_wb_error   <= 1'b0;
-    mnt_done       <= 1'b0;
-    settle();
-    expect_rd(12'h034, mnt_status(0, 0, 1, 0, 4'h0), "build MNT_STATUS after engine inputs");
-    expect_rd(12'h020, 32'h0, "build IRQ_STATUS.MNT_DONE never set");
     wr(12'h030, 32'h0000_0B16);
     expect_rd(12'h030, 32'h0000_0B16, "build MNT_CTRL fields without START");
+    expect_rd(12'h034, 32'h0, "build MNT_STATUS after a write without START");
 
     // a relocation period of 0 is used as 1 and still reads 0
     wr(12'h010, 32'h0);
