@@ -1,0 +1,110 @@
+// Checker of the slice maintenance engine: queue room, lock reservations, the relocation pause and completion.
+module bslc_sctl_mnt_chk #(
+    parameter int QUEUE = 16,
+    parameter int LOCKS = 8
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] state,
+    input logic       mnt_req,
+    input logic       mnt_take,
+    input logic       res_valid,
+    input logic       res_lock,
+    input logic       lock_free_found,
+    input int         lock_count,
+    input int         clean_inflight,
+    input int         inflight,
+    input int         queue_count,
+    input logic       queue_push,
+    input logic       queue_full,
+    input int         wb_count,
+    input logic       wb_done,
+    input logic       wb_drop,
+    input logic       reloc_pause,
+    input logic       reloc_paused,
+    input logic       done
+);
+
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_ADDR = 3'd2;
+  localparam logic [2:0] ST_ROWS = 3'd4;
+  localparam logic [2:0] ST_DRAIN = 3'd6;
+
+  a_take_needs_req :
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_take |-> mnt_req)
+  else $error("%m: S0 took a maintenance op that was not requested");
+
+  a_req_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mnt_req |-> (state == ST_ADDR || state == ST_ROWS))
+  else $error("%m: request outside a walk, state %0d", state);
+
+  // Every line in flight has a place in the retry queue.
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == ST_ADDR) |-> (inflight + queue_count <= QUEUE))
+  else $error("%m: %0d lines in flight and %0d queued", inflight, queue_count);
+
+  a_queue_push :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full)
+  else $error("%m: retry queue pushed while full");
+
+  a_result_has_op :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> (inflight > 0))
+  else $error("%m: result without an op in flight");
+
+  // A clean that keeps its line holds a lock reserved at S0.
+  a_lock_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_count + clean_inflight <= LOCKS)
+  else $error("%m: %0d locks held and %0d reserved", lock_count, clean_inflight);
+
+  a_lock_free :
+  assert property (@(posedge clk) disable iff (!rst_n) res_lock |-> lock_free_found)
+  else $error("%m: clean lock taken with none free");
+
+  a_wb_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wb_done || wb_drop) |-> (wb_count >= int'(wb_done) + int'(wb_drop)))
+  else $error("%m: writeback of maintenance finished that was not counted");
+
+  // No line moves while the array is walked.
+  a_pause_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (state == ST_ROWS) |-> (reloc_pause && reloc_paused))
+  else $error("%m: relocation runs during an array walk");
+
+  a_done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(done) |-> ($past(state) == ST_DRAIN && $past(wb_count) == 0 && $past(inflight) == 0))
+  else $error("%m: done before every writeback had its response");
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> (state == ST_IDLE) ##1 !done)
+  else $error("%m: done held for more than one cycle");
+
+endmodule
+
+bind bslc_sctl_mnt bslc_sctl_mnt_chk #(
+    .QUEUE(SCTL_MNT_QUEUE),
+    .LOCKS(SCTL_MNT_LOCKS)
+) u_mnt_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .state          (mnt_state_q),
+    .mnt_req        (mnt_req),
+    .mnt_take       (mnt_take),
+    .res_valid      (res_valid),
+    .res_lock       (res_lock),
+    .lock_free_found(lock_free_found),
+    .lock_count     (int'(lock_count)),
+    .clean_inflight (int'(mnt_clean_inflight_q)),
+    .inflight       (int'(mnt_inflight_q)),
+    .queue_count    (int'(mnt_queue_count)),
+    .queue_push     (mnt_line_again),
+    .queue_full     (mnt_queue_full),
+    .wb_count       (int'(mnt_wb_count_q)),
+    .wb_done        (wb_done),
+    .wb_drop        (wb_drop),
+    .reloc_pause    (mnt_reloc_pause),
+    .reloc_paused   (reloc_paused),
+    .done           (mnt_done_q)
+);
