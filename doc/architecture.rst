@@ -64,8 +64,8 @@ Units
        done.
    * - Registers and error log
      - ``bslc_regs``, ``bslc_regs_ecc``, ``bslc_regs_irq``,
-       ``bslc_regs_cnt``
-     - Yes. Maintenance starts are refused.
+       ``bslc_regs_cnt``, ``bslc_regs_mnt``
+     - Yes.
    * - Rekey and relocation engine
      - ``bslc_sctl_reloc``, ``bslc_sdat_swap``
      - Yes, skewed build.
@@ -73,8 +73,8 @@ Units
      - 
      - Not yet.
    * - Maintenance engine
-     - 
-     - Not yet.
+     - ``bslc_sctl_mnt``, ``bslc_sctl_decide_mnt``, ``bslc_regs_mnt``
+     - Yes, skewed build.
 
 The shared building blocks sit in ``rtl/common`` behind fixed interfaces: a
 show-ahead FIFO, the 1R1W and 1RW RAM wrappers, the SECDED encoder and
@@ -314,12 +314,13 @@ The tag pipeline takes one operation per cycle.
    * - Stage
      - Work
    * - S0
-     - Arbitration in priority order: MSHR-issued passes, ready retry
-       entries, overdue relocation, demand, relocation, maintenance. This
-       build has all but the last. Admission reserves an MSHR, a writeback
-       tracker and two data-op entries for the op, and a retry slot for a
-       demand op. A destination pass reserves a writeback tracker and two
-       data-op entries, a row capture nothing. Admission depends on
+     - Arbitration in priority order: MSHR-issued passes, redirty passes,
+       maintenance that has waited 15 cycles, ready retry entries, overdue
+       relocation, demand, relocation, maintenance. Admission reserves an
+       MSHR, a writeback tracker and two data-op entries for the op, and a
+       retry slot for a demand op. A destination pass and a maintenance step
+       that can write back reserve a writeback tracker and two data-op
+       entries, a row capture and the other passes nothing. Admission depends on
        registered state only. A credit count for the S4 buffer replaces the
        buffer's occupancy, so no path runs from the S4 compares to S0.
    * - I1 to I3
@@ -441,8 +442,24 @@ non-allocating write miss, failed-fill write-out) has a tracker that locks
 its line address until its B returns. A request for that line retries, so no
 two writes of one line are in flight and no read overtakes a write. A data
 entry is freed as soon as its W beats are sent. An error on a writeback B
-adds the line to the poisoned-line table, or for a clean marks the line
-dirty again.
+adds the line to the poisoned-line table.
+
+A clean keeps its line resident, so it is handled apart.
+
+* The victim read of a maintenance writeback carries two flags in its
+  tracker field, which only swap ops use otherwise. One marks the writeback
+  as maintenance, the other a line that stays resident.
+* When the B of such a clean carries an error, or its victim read finds an
+  uncorrectable word, the tracker is not freed. It keeps the line lock and
+  asks slice control for a redirty pass, which sets the dirty bit of the
+  line where it stands. The pass commit releases the tracker (LE-6 of the
+  design review).
+* A release waits for a cycle without a dropped victim and holds the B queue
+  in its own cycle, so one tracker is freed per cycle and the one-bit credit
+  pulse counts every release.
+* The data side reports each maintenance writeback when its tracker is
+  freed, and each one that failed, so the engine can count them and set
+  ``MNT_STATUS.WB_ERROR``.
 
 Data pipeline
 ~~~~~~~~~~~~~
@@ -656,22 +673,76 @@ Implementation).
 Maintenance engine
 ~~~~~~~~~~~~~~~~~~
 
-This engine is not in this build. It will run clean, invalidate and
-clean-invalidate by address range, by partition or for the whole cache. A
-range of at most 1,024 lines per slice is walked by line address, each slice
-filtering its own lines with one lookup per line. A larger range, a
-partition or the whole cache is walked over the array with a range compare.
-An array walk pauses relocation at a row boundary, so no line escapes by
-moving. Cleans go through writeback trackers. The operation completes when
-every slice is done and every writeback has its B, and it raises the
-interrupt.
+The sequencer in the register block (``bslc_regs_mnt``) accepts or refuses a
+start, sends the operation to the four slices one cycle after the write of
+``MNT_CTRL`` and collects one done pulse from each. Each slice has its own
+engine (``bslc_sctl_mnt``), which latches the operation, issues maintenance
+passes into the tag pipeline and reports done once its walk is over and its
+count of maintenance writebacks has returned to zero. The S7 decision of the
+passes is in ``bslc_sctl_decide_mnt``, beside the demand decision.
 
-* Maintenance must progress under any demand load. Four ports can offer two
-  lines per cycle to one slice, whose S0 admits one op per cycle, so a
-  lowest-priority walk would never run, and with relocation paused the
-  transition could not end either. The engine is therefore given one S0 slot
-  in every 16 when it has work, with the MSHR, tracker and data-op
-  reservations that the op needs, ahead of demand.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Pass
+     - Work
+   * - ``SCTL_PASS_MNT_LINE``
+     - Lookup of one line address with the rows of the pointer rule. A hit
+       is cleaned or invalidated at S8. A line that meets an MSHR, a
+       writeback tracker, a relocation tracker or a queued victim read goes
+       back to the engine.
+   * - ``SCTL_PASS_MNT_ROW``
+     - Read of one row in every bank, with the scope compare on all 16
+       entries at S7. Entries that need no writeback and are not locked are
+       settled in the same commit. The others are returned as a mask.
+   * - ``SCTL_PASS_MNT_ENTRY``
+     - The same row again, acting on the one bank named in the op. It can
+       write back, so it holds a tracker and two data-op credits.
+   * - ``SCTL_PASS_REDIRTY``
+     - Lookup of the line of a failed clean, which sets its dirty bit and
+       releases the tracker.
+
+* Address walk. The engine steps a group counter from ``lo[33:2]`` to
+  ``hi[33:2]`` and rebuilds the slice's own line of each group from the
+  slice hash, one group per cycle into a candidate register. Lines that go
+  back wait in a 16-entry queue and are looked up again. Issue stops while
+  lines in flight and queued lines would fill the queue, so every returned
+  line has a place.
+* Array walk. The engine raises ``mnt_reloc_pause`` and waits until
+  relocation reports that no capture or move is left, then walks the rows.
+  One row pass is in flight at a time, followed by the entry steps of its
+  mask, and the next row starts once every step of the current row has
+  committed.
+* Clean locks. A clean that keeps its line takes one of 8 location locks per
+  slice, reserved at S0, from its commit until its tracker is freed. Victim
+  and destination candidates exclude a locked location, and relocation
+  counts a locked location in the row it waits on as it counts an MSHR. A
+  clean in the address walk is sent back while its row is stopped for a
+  capture, so the 20-cycle wait of the capture also covers cleans in flight.
+* Poisoned lines. The address walk clears a matching table entry at the S8
+  commit of each line. An array walk that invalidates by range or for the
+  whole cache clears the entries in its scope in one cycle after its last
+  row.
+* Share. An issue counter gives maintenance the S0 slot after 15 cycles of
+  waiting, ahead of replays, relocation and demand, and holds those back while
+  the step waits for its credits. Otherwise maintenance takes only slots
+  that nothing else wants. Four ports can offer two lines per cycle to one
+  slice, whose S0 admits one op per cycle, so without the counter a walk
+  would never run under that load. With relocation paused the transition
+  could not end either.
+* Timing. The scope compare of the row pass rebuilds 16 line addresses and
+  compares each with both range ends at S7, beside the tag compare. Its
+  result only feeds the write enables registered for S8.
+
+The slice unit test ``slice_mnt`` (``make test``) runs every operation and
+scope at ``ROWS`` 32, ranges of 1,024 and 1,025 groups with the walk each
+takes, cleans with failed writebacks, operations under traffic, under a full
+read load and during transitions, and ends with a flush that must leave
+memory equal to the test's reference of every line. A whole-slice clean of
+512 dirty lines took about 3,000 cycles unloaded and about 6,600 with a read
+request offered in every cycle. With the share counter removed from a copy
+of the design, the clean under 70% load did not complete in 200,000 cycles.
 
 Key controller and registers
 ----------------------------
@@ -718,8 +789,8 @@ modules.
    * - Module
      - Contents
    * - ``bslc_regs``
-     - Address decode, the APB phases, configuration, maintenance control
-       and status, ``LOSS`` and the lowest relocation pointer
+     - Address decode, the APB phases, configuration, the maintenance
+       fields, ``LOSS`` and the lowest relocation pointer
    * - ``bslc_regs_ecc``
      - Event registers of the eight ECC channels, the saturating counts and
        the first-error capture
@@ -728,6 +799,9 @@ modules.
        detect of the ``LOSS`` flags and the ``irq`` flop
    * - ``bslc_regs_cnt``
      - Per-partition hit and miss counters and the occupancy sums
+   * - ``bslc_regs_mnt``
+     - Maintenance start and refusal, the broadcast to the slices,
+       completion and ``MNT_STATUS``
 
 Read data is captured in the setup phase, so no path runs from the APB
 inputs to its outputs. The ECC log registers all eight channels before it

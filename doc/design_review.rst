@@ -11,9 +11,9 @@ Later changes to the architecture get the same review.
 
 The last column names the tests and runs that cover each finding. Top-level
 tests are given by their ``+TEST`` name and unit tests by their name in the
-test list. Each is marked as existing or planned. Findings on units that
-this build does not contain (the decoupled build and maintenance) are
-marked as such, and their tests come with those units.
+test list. Each is marked as existing or planned. Findings on the
+decoupled build, which this build does not contain, are marked as such, and
+their tests come with that build.
 Every test named here as existing is in ``make test`` and passes there, and
 the protocol models pass in ``make model``.
 
@@ -190,15 +190,21 @@ Limits, errors and mode changes
      - The sequential pointer is used only after reset, and every draw
        checks the reverse pointer.
      - Directed: whole-cache invalidate under traffic, then misses, then the
-       pointer-bijection walk. Not in this build (decoupled build and
-       maintenance).
+       pointer-bijection walk. Not in this build (decoupled build).
    * - LE-6
      - A clean's B returns SLVERR. The line stays marked clean, and its good
        data is dropped at the next eviction.
      - minor
-     - The line is marked dirty again if it is still resident.
-     - Directed: SLVERR on a maintenance clean writeback. Not in this build
-       (maintenance).
+     - The line is marked dirty again if it is still resident. The tracker
+       keeps its line lock until a redirty pass has set the dirty bit, and
+       the clean holds a location lock, so the line is still resident and
+       no request sees it clean in between.
+     - Unit ``slice_mnt`` and ``slice_mnt_s2``: cleans by array and by
+       address walk with a third and a half of their writebacks answered
+       SLVERR. Every failed line must be resident and dirty, every other one
+       clean with memory current, and each failure reported once. Both
+       exist. The directed top-level test of SLVERR on a clean writeback is
+       planned.
    * - LE-7
      - Decoupled build. A row can hold 24 lines in motion, but the swap
        buffer has 16 entries.
@@ -287,8 +293,12 @@ Budgets
      - An address walk over up to a cache's worth of lines is 16 times
        slower than an array walk.
      - minor
-     - Above 1,024 lines per slice the engine walks the array.
-     - Maintenance test at both sizes. Not in this build (maintenance).
+     - A range is walked by address when it touches at most 1,024 groups of
+       four lines (at most 1,024 lines per slice), and over the array
+       otherwise.
+     - Unit ``slice_mnt``: clean-invalidate of 1,024 and of 1,025 groups,
+       each required to take its walk and checked entry by entry. Exists.
+       The top-level maintenance test at both sizes is planned.
    * - BU-8
      - In the decoupled build, S7 holds a popcount, a compare and a random
        pick.
@@ -450,9 +460,12 @@ as built, and the ones that held are kept here.
      - serious
      - Maintenance gets one S0 slot in every 16 when it has work, with the
        reservations its op needs, ahead of demand.
-     - Directed test with the maintenance engine, planned: a whole-cache
-       clean-invalidate during a rekey while four ports read one slice's
-       resident lines, completing within a stated bound.
+     - Unit ``slice_mnt``: a whole-slice clean with a read offered in every
+       cycle, within four times 16 cycles per possible step, and cleans during
+       transitions. Exists. With the share removed from a copy of the design
+       the clean under load did not complete. The top-level test, a
+       whole-cache clean-invalidate during a rekey while four ports read
+       one slice's resident lines, is planned.
    * - SR-6
      - A ninth dirty victim with an uncorrectable error overflows the
        poisoned-line table, or an uncorrectable tag error drops a dirty

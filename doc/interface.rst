@@ -1028,6 +1028,14 @@ write-data credit). The grant follows this rule.
 Each partition that stays backlogged therefore receives its weight in lines
 per round. A written weight is used from the next reload on.
 
+When every backlogged partition is offered by ports of its own, so that no
+request of one partition waits behind a request of another at a port, and no
+write waits for a write-data credit, the rounds are exact. A window of ``N`` grants then gives partition ``p`` within
+``2 w_p`` lines of ``N w_p / S``, where ``w_p`` is its weight and ``S`` the
+sum of the weights of the backlogged partitions. With weights 1, 2, 3 and 4
+and 2,000 grants, for example, every share is within 0.4 percentage points of
+``w_p / S``. Partitions that share a port get their shares only on average.
+
 Victim selection
 ~~~~~~~~~~~~~~~~
 
@@ -1039,8 +1047,12 @@ least ``PART_CAP / 4`` lines in the slice (integer division), the fill
 replaces one of that partition's own lines among the candidates if there is
 one, and otherwise follows the normal rule. The count that the fill sees can
 miss the lines installed by the two commits just ahead of its own. A cap
-therefore limits where a partition allocates and never stalls it. A request
-whose candidates are all held waits and retries.
+therefore limits where a partition allocates and never stalls it. A slice
+can hold more than ``PART_CAP / 4`` lines of the partition, by up to two for
+the stale count and by one for each fill at or over the cap whose candidates
+hold none of its lines. A cap reserves nothing, so fills of other partitions
+can take the capped partition below its cap. A request whose candidates are
+all held waits and retries.
 
 In the decoupled build a fill takes an invalid unlocked tag in the skew that
 has more of them (a random skew on a tie). Its data entry is drawn at random
@@ -1144,9 +1156,6 @@ model must accept both.
        write, and a new weight from the next reload of the crossbar
        deficits. No order against requests in flight is promised.
 
-Maintenance is not present in this build. Its rows state the behaviour
-that the engine must keep.
-
 Cacheable and pass-through access to one line
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1167,6 +1176,157 @@ time. When software does not do this, the outcome is as follows.
 * A pass-through write and a writeback of the same line can reach memory in
   either order, because they use different IDs and usually different
   masters.
+
+Maintenance
+-----------
+
+Software cleans, invalidates or clean-invalidates lines through
+``MNT_CTRL``, ``MNT_LO`` and ``MNT_HI``. One operation runs at a time. It acts
+on every line of its scope that is resident when it starts, in both key
+slots during a transition, and completes once the last writeback it caused
+has its B.
+
+Operations
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 28 22 32
+
+   * - Operation
+     - Dirty line
+     - Clean line
+     - Poisoned-line table
+   * - Clean
+     - Written back and kept, now clean
+     - Kept as it is
+     - Unchanged
+   * - Invalidate
+     - Removed. Its data is dropped without a write.
+     - Removed
+     - Entries of lines in scope removed, except for scope partition
+   * - Clean-invalidate
+     - Written back and removed
+     - Removed
+     - As for invalidate
+
+Invalidate is meant for data that software no longer needs. It discards
+dirty data silently, and no status bit reports it.
+
+Scopes
+~~~~~~
+
+* Address range (``SCOPE`` 0). Every line whose line address lies from that
+  of ``MNT_LO`` to that of ``MNT_HI``, both included.
+* Partition (``SCOPE`` 1). Every resident line owned by partition ``PART``,
+  the partition of the request that installed it (see `Partitions`_).
+* Whole cache (``SCOPE`` 2). Every resident line.
+
+A poisoned line is not resident and has no owner, so a partition scope
+leaves the poisoned-line table as it is.
+
+Walks
+~~~~~
+
+Each slice acts on its own lines. With ``lo = MNT_LO[39:6]`` and
+``hi = MNT_HI[39:6]``, a range with ``hi[33:2] - lo[33:2] < 1024`` touches at
+most 1,024 aligned groups of four lines, and each group holds exactly one line
+of each slice. Such a range is walked by address. Each slice steps over the
+groups, rebuilds the one line of the group that it owns, and looks that line
+up once if it lies in the range, so it makes at most 1,024 lookups. Every
+other range, a partition and the whole cache are walked over the array. Each
+slice reads every row of every bank once and acts on the valid entries whose
+line is in scope.
+
+* Lookup during a transition. A lookup of line address ``la`` takes in each
+  bank the row that the pointer rule of `Rows`_ gives. That row is the only
+  place where the line can be resident under either key, so one lookup
+  searches both epochs. The pointer steps only when a row capture commits,
+  and the capture waits for older lookups of its row, so no line can pass
+  the pointer between the two.
+* Lines in motion. A line that relocation has captured and not yet placed
+  is not acted on when the walk meets it. The slice looks it up again later
+  and finds it at its destination, so it is acted on exactly once.
+* Array walk. Before it reads its first row, a slice finishes the row that
+  relocation is moving and starts no new one, and it resumes relocation after
+  its last row. No line moves during the walk, and the pointer steps at most
+  once between the start and the end of the operation. While the walk runs,
+  the rows that the slice owes stop growing at two, so the transition needs
+  the demand accesses made during the walk on top of its usual count. A row
+  stopped for its capture when the walk begins stays stopped until the walk
+  ends, and a demand miss whose every candidate lies in that row waits as
+  long.
+* Locked lines. A resident line whose fill, move or clean is in flight is
+  retried by the slice until its holder releases it, and is never skipped. A
+  line that is not resident needs nothing, except that an invalidate or
+  clean-invalidate waits for a writeback of the line in flight to end,
+  because a failed writeback adds the line to the poisoned-line table.
+
+Writebacks and errors
+~~~~~~~~~~~~~~~~~~~~~
+
+A dirty line is written back with the ID of a writeback tracker, like a
+victim. From the step that marks it clean until its B, the line is locked, so
+requests for it wait, and it is never chosen as a victim or moved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Outcome
+   * - Clean, B with SLVERR or DECERR
+     - The line is marked dirty again and stays resident with its data. Its
+       lock is held until then (design review LE-6).
+       ``MNT_STATUS.WB_ERROR`` and ``IRQ_STATUS.WB_ERR`` are set.
+   * - Clean, uncorrectable data
+     - No write is sent. The line stays dirty and keeps its uncorrectable
+       words.
+       ``MNT_STATUS.WB_ERROR`` is set and the data error is logged as
+       uncorrectable.
+   * - Clean-invalidate, B with SLVERR or DECERR, or uncorrectable data
+     - As for a dirty victim (see `Errors`_). The line enters the
+       poisoned-line table. ``MNT_STATUS.WB_ERROR`` is set as well.
+
+Completion and refusal
+~~~~~~~~~~~~~~~~~~~~~~
+
+An accepted start reaches every slice one cycle after the write of
+``MNT_CTRL``. Each slice reports once, when it has walked its part and every
+writeback it caused has its B, including any line marked dirty again. In the
+cycle after the last report ``BUSY`` falls and ``DONE`` and
+``IRQ_STATUS.MNT_DONE`` are set. An empty range (``lo > hi``) completes
+within 8 cycles of the write. A start while ``BUSY`` is set, or with ``OP``
+0 or ``SCOPE`` 3, is refused as ``MNT_CTRL`` states.
+
+Requests that arrive during an operation are served as usual. Their order
+against the step on their line is free (see `Ordering`_). A line installed
+after the start may or may not be acted on, and the reference model accepts
+both.
+
+Share of the slice
+~~~~~~~~~~~~~~~~~~
+
+While a slice has maintenance work, its tag pipeline gives the work at least
+one slot in every 16 cycles, ahead of replays, relocation and demand. Only
+the passes of failed fills and of failed cleans come first. A step that can
+write back also needs a free writeback tracker and two data-op entries, and
+the slice holds new requests back until it has them. A walk therefore ends
+under any demand load.
+
+* An address walk takes one step for each of its own lines in the range and
+  one more for each lookup that met a locked line.
+* An array walk takes one step per row and one more for each entry in scope
+  that is dirty (clean and clean-invalidate) or whose fill is in flight. A
+  row starts only after the steps of the row before it have their results,
+  which takes at most the pipeline allowance ``Pp`` of `Completion bound`_.
+* A slice keeps at most 8 cleans in flight. A further clean waits until one
+  of them has its B.
+
+Under any load an array walk of a slice therefore ends within
+``ROWS (16 + Pp) + 16 E`` cycles, with ``E`` the entry steps, plus the waits
+for writeback trackers, for the 8 cleans and for locked entries, and the
+operation completes once the last writeback has its B.
 
 Protocol model findings
 -----------------------
@@ -1660,17 +1820,15 @@ not affect it.
      - The last start was refused.
    * - 3
      - ``WB_ERROR``
-     - A clean of the last operation received SLVERR or DECERR.
+     - A writeback of the last operation failed (see `Maintenance`_).
    * - 7:4
      - ``SLICE_DONE``
      - Bit ``s`` is set when slice ``s`` has finished its part.
 
 An accepted start clears ``DONE``, ``REJECTED``, ``WB_ERROR`` and
-``SLICE_DONE`` and sets ``BUSY``. The operation completes when every slice
-has finished and every writeback it caused has its B. It progresses under
-any demand load, because each slice gives it at least one tag-pipeline slot
-in every 16 cycles while it has work. Then ``BUSY`` falls,
-``DONE`` is set and ``IRQ_STATUS.MNT_DONE`` is set.
+``SLICE_DONE`` and sets ``BUSY``. ``SLICE_DONE`` keeps its bits after the
+operation completes. Completion and the share of the slice are given in
+`Maintenance`_.
 
 .. list-table:: ``ECC_INFO``
    :header-rows: 1
@@ -1760,19 +1918,11 @@ relocation and maintenance lookups are not counted.
 over the four slices. The counters follow each tag write within a few
 cycles, and once the block is idle they equal the lines they count.
 
-Registers not acted on in this build
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Registers of the skewed build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This build has no maintenance engine, and only the skewed build exists. The
-registers below can be read and written as listed, with these effects.
-
-* Every maintenance start is refused and sets ``MNT_STATUS.REJECTED``.
-  ``MNT_CTRL`` keeps the fields of a write without ``START``, and
-  ``MNT_LO`` and ``MNT_HI`` are stored, but nothing acts on them.
-* ``STATUS.MNT_BUSY`` and ``MNT_STATUS.BUSY`` read 0, and
-  ``MNT_STATUS.DONE``, ``MNT_STATUS.WB_ERROR``, ``MNT_STATUS.SLICE_DONE``
-  and ``IRQ_STATUS.MNT_DONE`` are never set.
-* ``BUILD.DECOUPLED`` reads 0, and ``ECC_INFO.ARRAY`` never reads 2.
+Only the skewed build exists, so ``BUILD.DECOUPLED`` reads 0 and
+``ECC_INFO.ARRAY`` never reads 2.
 
 Errors
 ------
@@ -1815,10 +1965,11 @@ Downstream responses
    * - Writeback of a dirty victim, of a line evicted by relocation, or of a
        clean-invalidate
      - The data is lost. The line enters the poisoned-line table and
-       ``IRQ_STATUS.WB_ERR`` is set.
+       ``IRQ_STATUS.WB_ERR`` is set, and for a clean-invalidate also
+       ``MNT_STATUS.WB_ERROR``.
    * - Writeback of a maintenance clean
      - The line is still resident, because a line with a writeback in flight
-       is never chosen as a victim. It is marked dirty again.
+       is never chosen as a victim or moved. It is marked dirty again.
        ``MNT_STATUS.WB_ERROR`` and ``IRQ_STATUS.WB_ERR`` are set.
    * - Non-allocating write miss
      - The B of the upstream write carries the received code.
@@ -1898,11 +2049,12 @@ victims are dropped without a data read, so an error in a clean victim is
 never seen.
 
 A tag error can be found in any entry that a lookup, a relocation row read
-or a maintenance step reads, not only in the entry that matches. When an
-uncorrectable tag entry is invalidated, the occupancy counter named by its
-stored partition field is decremented if its stored valid bit is set. The
-counters can therefore be off by one after each uncorrectable tag error, and
-tests that inject one do not compare the counters.
+or a maintenance step reads, not only in the entry that matches. Each tag
+location also keeps a record of the valid bit and partition of its last
+write, outside the tag code word, and the occupancy counters follow that
+record. When an uncorrectable entry is invalidated, the counter of the owner
+recorded for it is decremented, so the counters stay equal to the lines they
+count.
 
 Reverse pointers exist only in the decoupled build.
 
