@@ -700,21 +700,21 @@ module bslc_tb #(
     end
   endtask
 
-  // COMPLETION BOUND OF THE SPECIFICATION, WITH Q = 16 AND L = 1,000
+  // COMPLETION BOUND OF THE SPECIFICATION, WITH Q = 16, L = 1,000 AND W = 255
   function automatic longint unsigned completion_bound();
     longint unsigned q1;
     longint unsigned l;
     longint unsigned tr;
     longint unsigned tw;
     longint unsigned tl;
-    longint unsigned to;
+    longint unsigned ts;
     q1 = 17;
     l = 1000;
     tr = (MSHRS + 33) * q1 + l;
     tw = (WBTS + 17 + 288) * q1 + l;
     tl = (tr > tw ? tr : tw) + 64 + tr;
-    to = 10 * (tl + 16);
-    return 32 * (19 * to + (32 + 26) * (tl + 16) + 128 * 64 + 33 * 256 + 256);
+    ts = (32 + 28) * (tl + 16);
+    return 32 * ((16 + 3 * 255 + 15) / 16 * (ts + 32) + ts + 128 * 64 + 33 * 256 + 256);
   endfunction
 
   // BLOCK CONTROL

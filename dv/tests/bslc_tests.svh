@@ -1645,6 +1645,7 @@ endtask
 `include "bslc_tests_rekey.svh"
 `include "bslc_tests_review.svh"
 `include "bslc_tests_regs.svh"
+`include "bslc_bound.svh"
 
 task automatic run_test(string name);
   case (name)
