@@ -297,7 +297,14 @@ module bslc_sctl #(
   wire [ SCTL_PTR_W-1:0] reloc_ptr;
   wire [ SCTL_PTR_W-1:0] reloc_ptr_next;
 
+  // The reverse-pointer ports of the pipeline serve the decoupled build only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SCTL_OP_W-1:0] sctl_op_i1;
+  wire [SCTL_RPI_W-1:0] sctl_rptr_s7;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bslc_sctl_pipe #(
+      .BUILD(BSLC_BUILD_SKEWED),
       .ROW_W(ROW_W)
   ) u_pipe (
       .clk            (clk),
@@ -310,6 +317,9 @@ module bslc_sctl #(
       .kc_epoch       (sctl_epoch_q),
       .kc_trans_active(sctl_trans_q),
       .reloc_ptr_next (reloc_ptr_next),
+      .op_i1          (sctl_op_i1),
+      .rptr_i3        ({SCTL_RPI_W{1'b0}}),
+      .rptr_s7        (sctl_rptr_s7),
       .v_i1           (sctl_v_i1),
       .v_i2           (sctl_v_i2),
       .v_i3           (sctl_v_i3),

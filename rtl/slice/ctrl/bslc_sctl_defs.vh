@@ -22,7 +22,7 @@ localparam SCTL_OP_DENT_W      = 14;
 localparam SCTL_OP_AUX_LSB     = 89;  // own tag location of an evict pass, bank of an entry step
 localparam SCTL_OP_AUX_W       = 15;
 localparam SCTL_OP_W           = 104;
-localparam SCTL_OP_CAPTURE_BIT = SCTL_OP_REF_LSB + 4;  // of a relocation op
+localparam SCTL_OP_CAPTURE_BIT = SCTL_OP_REF_LSB + 5;  // of a relocation op, above a 5-bit tracker
 
 // PASS KINDS
 localparam [2:0] SCTL_PASS_INVAL     = 3'd0;  // invalidate after a failed fill, from an MSHR
@@ -99,3 +99,18 @@ localparam SCTL_PTR_W      = 11;      // relocation pointer, 0 to ROWS
 localparam SCTL_PTR_GROUPS = 4;       // pointer copies, one per four banks
 localparam SCTL_RELOC_WAIT = 20;      // cycles from a stop or a pointer step to a capture
 localparam SCTL_OWNER_W    = 5;       // owner record of a location, valid and partition
+
+// DECOUPLED BUILD
+localparam SCTL_DEC_BANKS     = 24;
+localparam SCTL_DEC_BANK_W    = 5;
+localparam SCTL_DEC_TRACKERS  = 24;   // one per source bank
+localparam SCTL_DEC_TRK_W     = 5;
+localparam SCTL_DEC_PTR_COPIES = 2;   // pointer copies, one per skew
+localparam SCTL_AUX_ROW_LSB   = 0;    // fields of the own tag location in the AUX field
+localparam SCTL_AUX_WAY_LSB   = 10;
+localparam SCTL_AUX_SKEW_BIT  = 14;
+localparam SCTL_RPI_ENTRY_LSB = 0;    // decoded reverse pointer carried with an evict pass
+localparam SCTL_RPI_SYN_LSB   = 16;
+localparam SCTL_RPI_SINGLE_BIT = 22;
+localparam SCTL_RPI_DOUBLE_BIT = 23;
+localparam SCTL_RPI_W         = 24;

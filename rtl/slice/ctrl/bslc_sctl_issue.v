@@ -169,7 +169,7 @@ module bslc_sctl_issue #(
       issue_op[SCTL_OP_WFULL_BIT]              = retry_sel_wfull;
     end else if (take_reloc) begin
       issue_op[SCTL_OP_SRC_LSB+:2]                             = SCTL_SRC_RELOC;
-      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]                 = {1'b0, reloc_capture, reloc_trk};
+      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]                 = {reloc_capture, 1'b0, reloc_trk};
       issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W]   = reloc_tag;
       issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_PART_LSB+:BSLC_PART_W] = reloc_part;
       issue_op[SCTL_OP_ROW_LSB+:ROW_W]                         = reloc_row;
