@@ -1,0 +1,436 @@
+// Decoupled S8 commit record: the registered S7 decision, its late drops and the ECC report.
+module bslc_sctl_dec_commit #(
+    parameter ROW_W  = 10,
+    parameter DENT_W = 14
+) (
+    input clk,
+    input rst_n,
+
+    // S7 op kind
+    input lk_valid_s7,
+    input lk_demand_s7,
+    input lk_replay_s7,
+    input lk_pass_s7,
+    input lk_evict_s7,
+    input lk_capture_s7,
+    input lk_move_s7,
+
+    // S7 op fields
+    input [47:0] lk_req_s7,
+    input [ 4:0] lk_wslot_s7,
+    input        lk_wfull_s7,
+    input [ 5:0] lk_ref_s7,
+    input [ 3:0] lk_part_s7,
+
+    // S7 decision
+    input        lk_act_retry_s7,
+    input        lk_act_squash_s7,
+    input [ 2:0] lk_hold_kind_s7,
+    input [10:0] lk_hold_idx_s7,
+    input [ 1:0] lk_hold_gen_s7,
+    input [ 4:0] lk_retry_slot_s7,
+    input        lk_ev_hit_s7,
+    input        lk_ev_miss_s7,
+
+    // tag writes and their rows
+    input [        23:0] lk_op_we_s7,
+    input [   24*53-1:0] lk_bank_entry_s7,
+    input [24*ROW_W-1:0] lk_bank_rows_s7,
+    input [        23:0] lk_alt_vec_s7,
+    input [   ROW_W-1:0] lk_alt_row_s7,
+    input [    24*5-1:0] lk_owner_s7,
+
+    // tag and reverse-pointer ECC
+    input [ 24*53-1:0] lk_corr_s7,
+    input [      23:0] lk_ecc_single_s7,
+    input [      23:0] lk_ecc_double_s7,
+    input [  24*7-1:0] lk_syndrome_s7,
+    input              lk_rp_single_s7,
+    input              lk_rp_double_s7,
+    input [       5:0] lk_rp_syndrome_s7,
+    input [DENT_W-1:0] lk_op_dent_s7,
+
+    // MSHR, queue and poison
+    input              lk_mshr_alloc_s7,
+    input              lk_mshr_install_s7,
+    input              lk_mshr_evict_s7,
+    input [       5:0] lk_mshr_idx_s7,
+    input [       4:0] lk_pick_bank_s7,
+    input [ ROW_W-1:0] lk_pick_row_s7,
+    input [DENT_W-1:0] lk_fill_dent_s7,
+    input              lk_q1_valid_s7,
+    input [     101:0] lk_q1_s7,
+    input              lk_q2_valid_s7,
+    input [     101:0] lk_q2_s7,
+    input              lk_poison_clear_s7,
+    input [       7:0] lk_poison_match_s7,
+
+    // data entries, passes and relocation
+    input              lk_hit_check_s7,
+    input              lk_draw_use_s7,
+    input [DENT_W-1:0] lk_draw_dent_s7,
+    input              lk_rp_we_s7,
+    input [DENT_W-1:0] lk_rp_waddr_s7,
+    input [      15:0] lk_rp_wdata_s7,
+    input              lk_pass_release_s7,
+    input              lk_pass_wait_s7,
+    input              lk_evict_done_s7,
+    input              lk_evict_redraw_s7,
+    input              lk_cap_abandon_s7,
+    input [      23:0] lk_cap_vec_s7,
+    input              lk_move_ok_s7,
+    input              lk_move_dirty_s7,
+    input              lk_trk_write_s7,
+    input [       4:0] lk_trk_write_idx_s7,
+
+    // data-entry lock of the S8 hit
+    input        dlock_hit_s8,
+    input [ 2:0] dlock_kind_s8,
+    input [10:0] dlock_idx_s8,
+    input [ 1:0] dlock_gen_s8,
+
+    // S8 commit record
+    output                    draw_take_s8,
+    output reg                sctl_valid_s8,
+    output reg [        47:0] sctl_req_s8,
+    output reg [         4:0] sctl_wslot_s8,
+    output reg                sctl_wfull_s8,
+    output reg [         5:0] sctl_ref_s8,
+    output     [         1:0] sctl_act_s8,
+    output                    sctl_ev_hit_s8,
+    output                    sctl_ev_miss_s8,
+    output     [        23:0] sctl_tag_we_s8,
+    output reg [   24*53-1:0] sctl_tag_entry_s8,
+    output     [24*ROW_W-1:0] sctl_tag_waddr_s8,
+    output     [    24*5-1:0] sctl_owner_s8,
+    output                    sctl_mshr_alloc_s8,
+    output reg [         5:0] sctl_mshr_idx_s8,
+    output reg [         4:0] sctl_mshr_bank_s8,
+    output reg [   ROW_W-1:0] sctl_mshr_row_s8,
+    output reg                sctl_mshr_install_s8,
+    output reg [  DENT_W-1:0] sctl_mshr_dent_s8,
+    output reg                sctl_mshr_evict_s8,
+    output                    sctl_pass_release_s8,
+    output                    sctl_pass_again_s8,
+    output                    sctl_evict_done_s8,
+    output                    sctl_evict_redraw_s8,
+    output reg [  DENT_W-1:0] sctl_redraw_dent_s8,
+    output                    sctl_q1_valid_s8,
+    output reg [       101:0] sctl_q1_s8,
+    output                    sctl_q2_valid_s8,
+    output reg [       101:0] sctl_q2_s8,
+    output                    sctl_vic_dlock_s8,
+    output     [  DENT_W-1:0] sctl_vic_dent_s8,
+    output                    sctl_retry_push_s8,
+    output                    sctl_retry_new_s8,
+    output reg [         4:0] sctl_retry_slot_s8,
+    output     [         2:0] sctl_hold_kind_s8,
+    output     [        10:0] sctl_hold_idx_s8,
+    output     [         1:0] sctl_hold_gen_s8,
+    output                    sctl_retry_leave_s8,
+    output                    sctl_poison_clear_s8,
+    output reg [         7:0] sctl_poison_vec_s8,
+    output reg                sctl_ecc_valid_s8,
+    output reg                sctl_ecc_uncorr_s8,
+    output reg [         1:0] sctl_ecc_array_s8,
+    output reg [         4:0] sctl_ecc_bank_s8,
+    output reg [   ROW_W-1:0] sctl_ecc_row_s8,
+    output reg [  DENT_W-1:0] sctl_ecc_dent_s8,
+    output reg [         6:0] sctl_ecc_syndrome_s8,
+    output reg                sctl_ecc_line_valid_s8,
+    output reg [        31:0] sctl_ecc_tag_s8,
+    output                    sctl_mshr_ret_s8,
+    output                    sctl_wbt_ret_s8,
+    output     [         1:0] sctl_dop_ret_s8,
+    output                    sctl_retry_ret_s8,
+    output                    sctl_cap_commit_s8,
+    output                    sctl_cap_abandon_s8,
+    output                    sctl_cap_retry_s8,
+    output reg [        23:0] sctl_cap_vec_s8,
+    output                    sctl_move_commit_s8,
+    output                    sctl_move_fail_s8,
+    output     [         4:0] sctl_move_bank_s8,
+    output     [   ROW_W-1:0] sctl_move_row_s8,
+    output reg                sctl_move_dirty_s8,
+    output                    sctl_trk_write_s8,
+    output reg [         4:0] sctl_trk_write_idx_s8,
+    output                    sctl_rp_we_s8,
+    output reg [  DENT_W-1:0] sctl_rp_waddr_s8,
+    output reg [        15:0] sctl_rp_wdata_s8
+);
+
+  // Shared include files hold more constants than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bslc_cfg.vh"
+  `include "bslc_req.vh"
+  `include "bslc_sctl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam BANKS = SCTL_DEC_BANKS;
+  localparam TE_W = BSLC_TE_W_DEC;
+
+  integer b;
+
+  // ERROR REPORT
+  // A tag error goes first, because it replays the op and the reverse
+  // pointer of an evict pass is read again by the replay.
+  wire [BANKS-1:0] lk_ecc_err = lk_ecc_single_s7 | lk_ecc_double_s7;
+  wire lk_tag_err = |lk_ecc_err;
+  wire lk_rp_err = lk_rp_single_s7 || lk_rp_double_s7;
+  wire lk_any_double = |lk_ecc_double_s7;
+
+  reg [4:0] lk_ecc_bank;
+  always @* begin
+    lk_ecc_bank = 5'd0;
+    for (b = BANKS - 1; b >= 0; b = b - 1) begin
+      if ((lk_any_double && lk_ecc_double_s7[b]) || (!lk_any_double && lk_ecc_single_s7[b])) begin
+        lk_ecc_bank = b[4:0];
+      end
+    end
+  end
+
+  // RESOURCE USE
+  // Demands and replays hold an MSHR, a writeback tracker and two queue
+  // entries from S0. Destination and evict passes hold the last two.
+  wire lk_commit = !lk_act_retry_s7 && !lk_act_squash_s7;
+  wire lk_held_mshr = lk_demand_s7 || lk_replay_s7;
+  wire lk_held_data = lk_held_mshr || lk_move_s7 || lk_evict_s7;
+  wire lk_q1_use = lk_commit && lk_q1_valid_s7;
+  wire lk_q2_use = lk_commit && lk_q2_valid_s7;
+  wire lk_q2_dop = lk_q2_use && lk_q2_s7[SCTL_Q_DOP_BIT];
+  wire lk_wbt_use = (lk_q1_use && lk_q1_s7[SCTL_Q_LOCK_BIT]) ||
+      (lk_q2_use && lk_q2_s7[SCTL_Q_LOCK_BIT]);
+
+  // DECISION REGISTERS
+  // The decision and the replay flag are registered apart. An op that read
+  // a tag entry with a nonzero syndrome drops its decision at S8, writes the
+  // repairs and goes round again, so the replay sees the corrected entries.
+  reg dc_replay_q;
+  reg [1:0] dc_act_q;
+  reg dc_ev_hit_q;
+  reg dc_ev_miss_q;
+  reg [BANKS-1:0] dc_op_we_q;
+  reg [BANKS-1:0] dc_err_q;
+  reg [BANKS-1:0] dc_alt_q;
+  reg dc_mshr_alloc_q;
+  reg dc_pass_q;
+  reg dc_q1_use_q;
+  reg dc_q2_use_q;
+  reg dc_demand_q;
+  reg dc_replay_src_q;
+  reg dc_retry_q;
+  reg dc_commit_q;
+  reg [2:0] dc_hold_kind_q;
+  reg dc_poison_clear_q;
+  reg dc_held_mshr_q;
+  reg dc_held_data_q;
+  reg dc_mshr_used_q;
+  reg dc_wbt_used_q;
+  reg [1:0] dc_dop_used_q;
+  reg dc_capture_q;
+  reg dc_move_q;
+  reg dc_move_ok_q;
+  reg dc_hit_check_q;
+  reg dc_draw_use_q;
+  reg dc_rp_we_q;
+  reg dc_pass_release_q;
+  reg dc_pass_wait_q;
+  reg dc_evict_done_q;
+  reg dc_evict_redraw_q;
+  reg dc_cap_abandon_q;
+  reg dc_trk_write_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sctl_valid_s8     <= 1'b0;
+      sctl_ecc_valid_s8 <= 1'b0;
+      dc_replay_q       <= 1'b0;
+      dc_act_q          <= SCTL_ACT_COMMIT;
+      dc_ev_hit_q       <= 1'b0;
+      dc_ev_miss_q      <= 1'b0;
+      dc_op_we_q        <= {BANKS{1'b0}};
+      dc_err_q          <= {BANKS{1'b0}};
+      dc_alt_q          <= {BANKS{1'b0}};
+      dc_mshr_alloc_q   <= 1'b0;
+      dc_pass_q         <= 1'b0;
+      dc_q1_use_q       <= 1'b0;
+      dc_q2_use_q       <= 1'b0;
+      dc_demand_q       <= 1'b0;
+      dc_replay_src_q   <= 1'b0;
+      dc_retry_q        <= 1'b0;
+      dc_commit_q       <= 1'b0;
+      dc_hold_kind_q    <= SCTL_HOLD_NONE;
+      dc_poison_clear_q <= 1'b0;
+      dc_held_mshr_q    <= 1'b0;
+      dc_held_data_q    <= 1'b0;
+      dc_mshr_used_q    <= 1'b0;
+      dc_wbt_used_q     <= 1'b0;
+      dc_dop_used_q     <= 2'd0;
+      dc_capture_q      <= 1'b0;
+      dc_move_q         <= 1'b0;
+      dc_move_ok_q      <= 1'b0;
+      dc_hit_check_q    <= 1'b0;
+      dc_draw_use_q     <= 1'b0;
+      dc_rp_we_q        <= 1'b0;
+      dc_pass_release_q <= 1'b0;
+      dc_pass_wait_q    <= 1'b0;
+      dc_evict_done_q   <= 1'b0;
+      dc_evict_redraw_q <= 1'b0;
+      dc_cap_abandon_q  <= 1'b0;
+      dc_trk_write_q    <= 1'b0;
+    end else begin
+      sctl_valid_s8 <= lk_valid_s7;
+      sctl_ecc_valid_s8 <= lk_valid_s7 && (lk_tag_err || lk_rp_err);
+      dc_replay_q <= lk_valid_s7 && lk_tag_err && !lk_act_squash_s7;
+      dc_act_q <= lk_act_squash_s7 ? SCTL_ACT_SQUASH :
+          lk_act_retry_s7 ? SCTL_ACT_RETRY : SCTL_ACT_COMMIT;
+      dc_ev_hit_q <= lk_valid_s7 && lk_commit && lk_ev_hit_s7;
+      dc_ev_miss_q <= lk_valid_s7 && lk_commit && lk_ev_miss_s7;
+      dc_op_we_q <= (lk_valid_s7 && lk_commit) ? lk_op_we_s7 : {BANKS{1'b0}};
+      dc_err_q <= lk_valid_s7 ? lk_ecc_err : {BANKS{1'b0}};
+      dc_alt_q <= lk_alt_vec_s7;
+      dc_mshr_alloc_q <= lk_valid_s7 && lk_commit && lk_mshr_alloc_s7;
+      dc_pass_q <= lk_pass_s7;
+      dc_q1_use_q <= lk_valid_s7 && lk_q1_use;
+      dc_q2_use_q <= lk_valid_s7 && lk_q2_use;
+      dc_demand_q <= lk_demand_s7;
+      dc_replay_src_q <= lk_replay_s7;
+      dc_retry_q <= lk_act_retry_s7;
+      dc_commit_q <= lk_commit;
+      dc_hold_kind_q <= lk_hold_kind_s7;
+      dc_poison_clear_q <= lk_valid_s7 && lk_commit && lk_poison_clear_s7;
+      dc_held_mshr_q <= lk_held_mshr;
+      dc_held_data_q <= lk_held_data;
+      dc_mshr_used_q <= lk_commit && lk_mshr_alloc_s7;
+      dc_wbt_used_q <= lk_wbt_use;
+      dc_dop_used_q <= {1'b0, lk_q1_use} + {1'b0, lk_q2_dop};
+      dc_capture_q <= lk_capture_s7;
+      dc_move_q <= lk_move_s7;
+      dc_move_ok_q <= lk_move_ok_s7;
+      dc_hit_check_q <= lk_valid_s7 && lk_commit && lk_hit_check_s7;
+      dc_draw_use_q <= lk_valid_s7 && lk_commit && lk_draw_use_s7;
+      dc_rp_we_q <= lk_valid_s7 && lk_commit && lk_rp_we_s7;
+      dc_pass_release_q <= lk_pass_s7 && lk_pass_release_s7;
+      dc_pass_wait_q <= lk_pass_s7 && lk_pass_wait_s7;
+      dc_evict_done_q <= lk_evict_s7 && lk_evict_done_s7;
+      dc_evict_redraw_q <= lk_evict_s7 && lk_evict_redraw_s7;
+      dc_cap_abandon_q <= lk_cap_abandon_s7;
+      dc_trk_write_q <= lk_valid_s7 && lk_commit && lk_trk_write_s7;
+    end
+  end
+
+  // A bank with an error gets its corrected entry, or an invalid one when the
+  // error is uncorrectable.
+  reg [BANKS*ROW_W-1:0] dc_rows_q;
+  reg [    BANKS*5-1:0] dc_owner_q;
+  reg [      ROW_W-1:0] dc_alt_row_q;
+  reg [            3:0] dc_part_q;
+  reg [           10:0] dc_hold_idx_q;
+  reg [            1:0] dc_hold_gen_q;
+
+  always @(posedge clk) begin
+    sctl_req_s8 <= lk_req_s7;
+    sctl_wslot_s8 <= lk_wslot_s7;
+    sctl_wfull_s8 <= lk_wfull_s7;
+    sctl_ref_s8 <= lk_ref_s7;
+    dc_rows_q <= lk_bank_rows_s7;
+    dc_owner_q <= lk_owner_s7;
+    dc_alt_row_q <= lk_alt_row_s7;
+    dc_part_q <= lk_part_s7;
+    dc_hold_idx_q <= lk_hold_idx_s7;
+    dc_hold_gen_q <= lk_hold_gen_s7;
+    sctl_mshr_idx_s8 <= lk_mshr_idx_s7;
+    sctl_mshr_bank_s8 <= lk_pick_bank_s7;
+    sctl_mshr_row_s8 <= lk_pick_row_s7;
+    sctl_mshr_install_s8 <= lk_mshr_install_s7;
+    sctl_mshr_dent_s8 <= lk_fill_dent_s7;
+    sctl_mshr_evict_s8 <= lk_mshr_evict_s7;
+    sctl_redraw_dent_s8 <= lk_draw_dent_s7;
+    sctl_q1_s8 <= lk_q1_s7;
+    sctl_q2_s8 <= lk_q2_s7;
+    sctl_retry_slot_s8 <= lk_retry_slot_s7;
+    sctl_poison_vec_s8 <= lk_poison_match_s7;
+    sctl_ecc_uncorr_s8 <= lk_tag_err ? lk_any_double : lk_rp_double_s7;
+    sctl_ecc_array_s8 <= lk_tag_err ? BSLC_ARR_TAG : BSLC_ARR_RPTR;
+    sctl_ecc_bank_s8 <= lk_ecc_bank;
+    sctl_ecc_row_s8 <= lk_bank_rows_s7[ROW_W*lk_ecc_bank+:ROW_W];
+    sctl_ecc_dent_s8 <= lk_op_dent_s7;
+    sctl_ecc_syndrome_s8   <= lk_tag_err ? lk_syndrome_s7[7*lk_ecc_bank+:7] :
+        {1'b0, lk_rp_syndrome_s7};
+    sctl_ecc_line_valid_s8 <= lk_tag_err && !lk_any_double;
+    sctl_ecc_tag_s8 <= lk_corr_s7[TE_W*lk_ecc_bank+BSLC_TE_TAG_LSB+:BSLC_TAG_W];
+    sctl_cap_vec_s8 <= lk_cap_vec_s7;
+    sctl_move_dirty_s8 <= lk_move_dirty_s7;
+    sctl_trk_write_idx_s8 <= lk_trk_write_idx_s7;
+    sctl_rp_waddr_s8 <= lk_rp_waddr_s7;
+    sctl_rp_wdata_s8 <= lk_rp_wdata_s7;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (lk_ecc_double_s7[b]) begin
+        sctl_tag_entry_s8[TE_W*b+:TE_W] <= {TE_W{1'b0}};
+      end else if (lk_ecc_single_s7[b]) begin
+        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_corr_s7[TE_W*b+:TE_W];
+      end else begin
+        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_bank_entry_s7[TE_W*b+:TE_W];
+      end
+    end
+  end
+
+  // S8 ACTIONS
+  // A hit whose data entry turned out held at S7 is dropped here as a retry
+  // with that holder, the same way as a replay after a tag error.
+  wire dc_late = dc_hit_check_q && dlock_hit_s8;
+  wire dc_drop = dc_replay_q || dc_late;
+  wire dc_keep = !dc_drop;
+
+  assign sctl_act_s8 = dc_drop ? SCTL_ACT_RETRY : dc_act_q;
+  assign sctl_ev_hit_s8 = dc_keep && dc_ev_hit_q;
+  assign sctl_ev_miss_s8 = dc_keep && dc_ev_miss_q;
+  assign sctl_tag_we_s8 = dc_drop ? dc_err_q : (dc_op_we_q | dc_err_q);
+  assign sctl_mshr_alloc_s8 = dc_keep && dc_mshr_alloc_q;
+  assign sctl_pass_release_s8 = dc_keep && dc_pass_release_q;
+  assign sctl_pass_again_s8 = (dc_replay_q && dc_pass_q) || (dc_keep && dc_pass_wait_q);
+  assign sctl_evict_done_s8 = dc_keep && dc_evict_done_q;
+  assign sctl_evict_redraw_s8 = dc_keep && dc_evict_redraw_q;
+  assign sctl_q1_valid_s8 = dc_keep && dc_q1_use_q;
+  assign sctl_q2_valid_s8 = dc_keep && dc_q2_use_q;
+  assign sctl_vic_dlock_s8 = sctl_q1_valid_s8 && sctl_q1_s8[SCTL_Q_LOCK_BIT];
+  assign sctl_vic_dent_s8 = sctl_q1_s8[SCTL_Q_LOC_LSB+:DENT_W];
+  assign sctl_retry_push_s8 = (dc_demand_q || dc_replay_src_q) && (dc_retry_q || dc_drop);
+  assign sctl_retry_new_s8 = dc_demand_q && (dc_retry_q || dc_drop);
+  assign sctl_hold_kind_s8    = dc_replay_q ? SCTL_HOLD_NONE : dc_late ? dlock_kind_s8 :
+      dc_hold_kind_q;
+  assign sctl_hold_idx_s8 = dc_late ? dlock_idx_s8 : dc_hold_idx_q;
+  assign sctl_hold_gen_s8 = dc_late ? dlock_gen_s8 : dc_hold_gen_q;
+  assign sctl_retry_leave_s8 = dc_keep && dc_replay_src_q && dc_commit_q;
+  assign sctl_poison_clear_s8 = dc_keep && dc_poison_clear_q;
+  assign sctl_mshr_ret_s8 = dc_held_mshr_q && !(dc_keep && dc_mshr_used_q);
+  assign sctl_wbt_ret_s8 = dc_held_data_q && !(dc_keep && dc_wbt_used_q);
+  assign sctl_dop_ret_s8 = !dc_held_data_q ? 2'd0 : dc_drop ? 2'd2 : (2'd2 - dc_dop_used_q);
+  assign sctl_retry_ret_s8    = dc_keep &&
+      ((dc_demand_q && !dc_retry_q) || (dc_replay_src_q && dc_commit_q));
+  assign sctl_cap_commit_s8 = dc_keep && dc_capture_q && !dc_cap_abandon_q;
+  assign sctl_cap_abandon_s8 = dc_keep && dc_capture_q && dc_cap_abandon_q;
+  assign sctl_cap_retry_s8 = dc_replay_q && dc_capture_q;
+  assign sctl_move_commit_s8 = dc_keep && dc_move_q && dc_move_ok_q;
+  assign sctl_move_fail_s8 = dc_move_q && (dc_replay_q || !dc_move_ok_q);
+  assign sctl_move_bank_s8 = sctl_mshr_bank_s8;
+  assign sctl_move_row_s8 = sctl_mshr_row_s8;
+  assign sctl_trk_write_s8 = dc_keep && dc_trk_write_q;
+  assign sctl_rp_we_s8 = dc_keep && dc_rp_we_q;
+  assign draw_take_s8 = dc_keep && dc_draw_use_q;
+
+  // WRITE ROWS AND OWNERS
+  // The source bank of a move is written at its captured row, whose owner
+  // record is the moving line's. A replay writes only repairs, at the rows
+  // that were read.
+  genvar g;
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : g_waddr
+      wire bank_alt = dc_alt_q[g] && !dc_replay_q;
+      assign sctl_tag_waddr_s8[ROW_W*g+:ROW_W] = bank_alt ? dc_alt_row_q :
+          dc_rows_q[ROW_W*g+:ROW_W];
+      assign sctl_owner_s8[5*g+:5] = bank_alt ? {1'b1, dc_part_q} : dc_owner_q[5*g+:5];
+    end
+  endgenerate
+
+endmodule
