@@ -362,6 +362,82 @@ commit in arrival order, and data ops for one location execute in commit
 order. Unloaded, a line request becomes a data op 10 cycles after its
 crossbar request.
 
+Decoupled lookup and decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the decoupled build S7 gets 24 tag entries, the twelve ways of each skew
+at that skew's row, and an evict pass also brings the reverse pointer that
+it read at I1 and decoded by I3. As in the skewed build the decision runs on
+the stored bits, and the 24 SECDED decoders feed only the repair write and
+the replay flag.
+
+These run side by side at S7, and none of them waits for another (BU-8):
+
+* 24 raw compares of valid, tag and epoch, and the hit entry with its
+  forward pointer through a one-hot AND-OR;
+* two popcounts of the invalid unlocked tags, one per skew, and a way draw
+  in each skew from the same random byte, so the skew compare and the tie
+  bit only select between two finished draws;
+* one victim draw over the 24 banks, for a fallback, an over-cap fill or a
+  destination pass;
+* the owner check of an evict pass, 24 compares of the forward pointers with
+  the pass's data entry, masked by the one bank that the pointer names;
+* the held-entry vector, which marks the banks whose forward pointer an MSHR
+  with a pending evict pass holds (including the allocation at S8). It
+  removes those tags from the victim pool and abandons a capture that would
+  take one (LE-4).
+
+Line and location locks are compared at S6 and registered, as in the skewed
+build. The forward pointer of a hit exists only in the tag register, so its
+compare with the data entries of MSHRs and trackers runs at S7 next to the
+decision and is registered. A hit that it finds held is dropped at S8 and
+pushed to the retry FIFO with that holder, in the same way as a replay after
+a tag error. The flag is a register and gates only write enables, queue
+pushes and counts, so no path runs from a RAM through the compare into
+another RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Op at S8
+     - Commit
+   * - Hit
+     - Data op at the forward pointer. A write sets the dirty bit.
+   * - Miss, invalid tag, sequential draw
+     - New tag with the drawn entry, fetch or full-line write, reverse
+       pointer of the entry. The entry has no owner.
+   * - Miss, invalid tag, random draw ``D``
+     - New tag with ``D`` and an MSHR with its evict pass pending, also for
+       a full-line write. A partial write loads the merge buffer. The fetch,
+       the full-line write and the reverse pointer wait for the pass.
+   * - Miss, fallback or over cap
+     - The victim is replaced and its entry reused. A dirty victim's read is
+       queued ahead of the fill ops. The reverse pointer is rewritten.
+   * - Evict pass
+     - The owner is invalidated and a dirty owner's read of ``D`` is queued
+       ahead of the released fetch or full-line write. ``RPA[D]`` names the
+       MSHR's own location. A full-line write frees its MSHR here.
+   * - Evict pass, uncorrectable pointer
+     - The own tag takes a new draw ``D'`` and the MSHR sends a pass for it.
+       Without a ready entry the pass goes again.
+   * - Row capture
+     - Trackers take the valid current-key entries, and ``P`` steps. An
+       abandoned capture changes nothing.
+   * - Destination pass
+     - The destination takes the tag with the same forward pointer, dirty
+       when the tracker's flag is set. The source is cleared at its captured
+       row and the reverse pointer rewritten. The tracker is freed.
+   * - Write to a line in motion
+     - Data op in place at the tracker's entry, and the tracker's dirty flag
+       is set. The tag is not written.
+
+Each bank is written at the row its skew read, except the source of a move,
+which is written at its captured row. The owner record of that location is
+taken from the moving line, since it was not read. A commit writes at most
+one reverse pointer. A replay after a tag error writes only the repairs, at
+the rows that were read.
+
 Hazards
 ~~~~~~~
 

@@ -649,6 +649,16 @@ entry ``d = {b[3:0], r[ROW_W-1:0]}``. In the decoupled build a tag entry
 carries a 14-bit forward pointer to its data entry, and the reverse-pointer
 array maps each data entry back to its tag.
 
+Once the block is idle, the two pointers of the decoupled build are
+inverses over the valid tag entries. Each valid tag entry points at a data
+entry below ``16 * ROWS`` that no other valid tag entry of the slice points
+at, and that entry's reverse pointer is valid and names the tag entry by
+skew, row and way. A reverse pointer may also name a location whose tag
+entry is invalid or points elsewhere. The array is not cleared at reset, and
+an invalidation leaves the pointer in place. The one exception to the rule
+is a reverse pointer left with an uncorrectable error, which stays until its
+owner is replaced through its tag or moved.
+
 Index derivation function
 -------------------------
 
@@ -1042,13 +1052,39 @@ miss the lines installed by the two commits just ahead of its own. A cap
 therefore limits where a partition allocates and never stalls it. A request
 whose candidates are all held waits and retries.
 
-In the decoupled build a fill takes an invalid unlocked tag in the skew that
-has more of them (a random skew on a tie). Its data entry is drawn at random
-over the whole slice, except that entries are handed out in order after
-reset until the first wrap. An entry held by an operation in flight is not
-used. The line that owns the drawn entry is evicted, and written back if
-dirty. When neither skew has an invalid tag, a random tag of the two rows is
-evicted and its data entry is reused.
+In the decoupled build the candidates are the 24 tag locations of the two
+rows of the request (12 ways in each skew), and the data entry is chosen
+apart from the tag.
+
+* A fill takes an invalid candidate when there is one. It goes to the skew
+  with more invalid candidates (a random skew on a tie) and to a random
+  invalid way there. Its data entry is drawn over the whole slice. After
+  reset the entries are handed out in order until the first wrap, and after
+  that at random. An entry held by an operation in flight is never drawn.
+  MSHRs, relocation trackers and writebacks whose data has not yet been read
+  from the entry hold entries. When no entry is ready the request waits and
+  retries.
+* The owner of a drawn entry is the tag location that its reverse pointer
+  names, but only when the pointer is valid, that tag entry is valid and
+  points back at the entry, and it is not the location that the fill has
+  just written. The owner is invalidated and written back if dirty before
+  the fill writes the entry, and the reverse pointer then names the new
+  line. An entry without an owner is used as it is.
+* When neither skew has an invalid candidate, the fill replaces a random
+  valid candidate and reuses its data entry. A candidate whose entry has been
+  drawn by another fill and still waits for its owner's eviction is not
+  used.
+* An over-cap partition replaces one of its own valid candidates of the two
+  rows, and reuses its data entry, whenever it has one, even while invalid
+  candidates exist. Otherwise it follows the rules above.
+* An uncorrectable tag error invalidates the entry and leaves its data
+  entry without a valid owner. The entry is reclaimed when it is next drawn,
+  because the owner check fails.
+* A relocation move keeps the data entry of the line and only rewrites the
+  tag and the reverse pointer. A write to a line in motion is applied in
+  place at its data entry and is acknowledged without waiting, and the moved
+  line is dirty when it was dirty or took such a write. A read of a line in
+  motion waits until the move has committed.
 
 The reference model cannot predict the chosen way. It accepts any choice
 that the rules above allow, and checks the result through the residency
@@ -1886,11 +1922,14 @@ for those registers.
        its source read is treated as dirty, so its failing words are
        poisoned instead.
    * - Reverse pointer, correctable
-     - The corrected pointer is used and written back.
+     - The corrected pointer is used for the owner check, and the same fill
+       rewrites it. ``ECC_CORR`` status is set.
    * - Reverse pointer, uncorrectable
-     - The data entry is not used for this fill and another is drawn. The
-       pointer is rewritten when its owner is next replaced through its tag.
-       ``ECC_UNCORR`` status is set.
+     - The data entry is not used for this fill, and the tag just written
+       for the fill takes another drawn entry. The old entry stays with its
+       unknown owner, and its pointer is rewritten when that owner is next
+       replaced through its tag or moved. Nothing is lost, so the lost-data
+       flag is not set. ``ECC_UNCORR`` status is set.
 
 A poisoned word decodes as uncorrectable. It returns SLVERR each time it is
 read, and every detection is counted and offered to the log. Clean
@@ -1904,7 +1943,13 @@ stored partition field is decremented if its stored valid bit is set. The
 counters can therefore be off by one after each uncorrectable tag error, and
 tests that inject one do not compare the counters.
 
-Reverse pointers exist only in the decoupled build.
+Reverse pointers exist only in the decoupled build. A pointer is read only
+for the owner check of a drawn entry, and each such read that finds an error
+is reported, with ``ECC_LOC`` holding the data entry and ``LINE_VALID`` at 0.
+A relocation move and a fill that reuses a victim's entry write the pointer
+without reading it, so an error in the old word is replaced unseen. When one
+lookup finds a tag error and a reverse-pointer error, the tag error is
+reported and the lookup is repeated, which reads the pointer again.
 
 Poisoned-line table
 ~~~~~~~~~~~~~~~~~~~
