@@ -1,12 +1,14 @@
 // Per-partition occupancy counters of one slice, kept from the owner record of each location.
-module bslc_sctl_occ (
+module bslc_sctl_occ #(
+    parameter BANKS = 16
+) (
     input clk,
     input rst_n,
 
     // tag writes at S8, with the owner each location had and the one it gets
-    input [     15:0] occ_we,
-    input [16*5-1:0]  occ_old,
-    input [16*5-1:0]  occ_new,
+    input [   BANKS-1:0] occ_we,
+    input [BANKS*5-1:0]  occ_old,
+    input [BANKS*5-1:0]  occ_new,
 
     output [16*15-1:0] occ
 );
@@ -28,7 +30,7 @@ module bslc_sctl_occ (
     for (p = 0; p < BSLC_PARTS; p = p + 1) begin
       occ_inc_count[p] = 5'd0;
       occ_dec_count[p] = 5'd0;
-      for (b = 0; b < 16; b = b + 1) begin
+      for (b = 0; b < BANKS; b = b + 1) begin
         if (occ_we[b] && (occ_new[5*b+:5] == {1'b1, p[3:0]})) begin
           occ_inc_count[p] = occ_inc_count[p] + 5'd1;
         end

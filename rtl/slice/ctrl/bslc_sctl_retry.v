@@ -2,7 +2,8 @@
 module bslc_sctl_retry #(
     parameter DEPTH = 32,
     parameter MSHRS = 64,
-    parameter WBTS  = 64
+    parameter WBTS  = 64,
+    parameter TRACKERS = 16
 ) (
     input clk,
     input rst_n,
@@ -35,9 +36,9 @@ module bslc_sctl_retry #(
     input [MSHRS*2-1:0] mshr_gen,
     input [   WBTS-1:0] wbt_valid,
     input [ WBTS*2-1:0] wbt_gen,
-    input [       15:0] trk_busy,
-    input [       15:0] trk_line_lock,
-    input [       31:0] trk_gen,
+    input [  TRACKERS-1:0] trk_busy,
+    input [  TRACKERS-1:0] trk_line_lock,
+    input [2*TRACKERS-1:0] trk_gen,
     input               kc_trans_active,
     input [       10:0] reloc_ptr,
 
@@ -65,6 +66,7 @@ module bslc_sctl_retry #(
   `include "bslc_sctl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam TRK_W = $clog2(TRACKERS);
   localparam [DEPTH-1:0] RETRY_ONE = {{(DEPTH - 1) {1'b0}}, 1'b1};
 
   // ENTRY STATE
@@ -102,11 +104,11 @@ module bslc_sctl_retry #(
             (wbt_gen[2*retry_hold_idx_q[i][5:0]+:2] == retry_hold_gen_q[i]);
         SCTL_HOLD_ENTRY: retry_held[i] = retry_entry_held[i];
         SCTL_HOLD_TRK_LINE:
-        retry_held[i] = trk_line_lock[retry_hold_idx_q[i][3:0]] &&
-            (trk_gen[2*retry_hold_idx_q[i][3:0]+:2] == retry_hold_gen_q[i]);
+        retry_held[i] = trk_line_lock[retry_hold_idx_q[i][TRK_W-1:0]] &&
+            (trk_gen[2*retry_hold_idx_q[i][TRK_W-1:0]+:2] == retry_hold_gen_q[i]);
         SCTL_HOLD_TRK_FREE:
-        retry_held[i] = trk_busy[retry_hold_idx_q[i][3:0]] &&
-            (trk_gen[2*retry_hold_idx_q[i][3:0]+:2] == retry_hold_gen_q[i]);
+        retry_held[i] = trk_busy[retry_hold_idx_q[i][TRK_W-1:0]] &&
+            (trk_gen[2*retry_hold_idx_q[i][TRK_W-1:0]+:2] == retry_hold_gen_q[i]);
         SCTL_HOLD_ROW: retry_held[i] = kc_trans_active && (reloc_ptr == retry_hold_idx_q[i]);
         default: retry_held[i] = 1'b0;
       endcase
