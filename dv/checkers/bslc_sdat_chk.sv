@@ -3,7 +3,8 @@ module bslc_sdat_chk #(
     parameter int LOC_W     = 14,
     parameter int DQ_DEPTH  = 32,
     parameter int RSP_DEPTH = 4,
-    parameter int SWAPS     = 16
+    parameter int SWAPS     = 16,
+    parameter bit SWAP_BUILT = 1
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -62,17 +63,41 @@ module bslc_sdat_chk #(
     input logic [   3*14-1:0] stage_loc,
     input logic               retire_no_write,
     // swap buffer
-    input logic               dest_issue,
-    input logic [        3:0] dest_idx,
     input logic               dest_land,
-    input logic [        3:0] dest_land_idx,
     input logic               reloc_done,
     input logic [        3:0] reloc_done_idx,
-    input logic [  SWAPS-1:0] swap_armed,
     input logic               swap_wr_issue,
-    input logic [        3:0] swap_wr_idx,
-    input logic [SWAPS*14-1:0] swap_loc2
+    input logic [        3:0] swap_wr_idx
 );
+
+  // SWAP BUFFER STATE
+  // The buffer exists in the skewed build only, so its state is reached by an
+  // upward name inside a build-dependent block. Without it the checks below
+  // see an idle buffer and must never see a swap op or a destination write.
+  logic               dest_issue;
+  logic [        3:0] dest_idx;
+  logic [        3:0] dest_land_idx;
+  logic [  SWAPS-1:0] swap_armed;
+  logic [SWAPS*14-1:0] swap_loc2;
+
+  if (SWAP_BUILT) begin : g_swap_view
+    assign dest_issue    = g_swap.u_swap.load;
+    assign dest_idx      = g_swap.u_swap.cand_idx_q;
+    assign dest_land_idx = g_swap.u_swap.coded_idx_q;
+    assign swap_armed    = g_swap.u_swap.armed_q;
+    assign swap_loc2     = g_swap.u_swap.loc2_q;
+  end else begin : g_no_swap_view
+    assign dest_issue    = 1'b0;
+    assign dest_idx      = 4'd0;
+    assign dest_land_idx = 4'd0;
+    assign swap_armed    = '0;
+    assign swap_loc2     = '0;
+
+    a_no_swap_op :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !swap_wr_issue && !dest_land && !reloc_done)
+    else $error("%m: swap op or destination write in a build without a swap buffer");
+  end
 
   // Checks start two clocks after reset, because disable iff reads the
   // current value while the properties read sampled ones.
@@ -359,7 +384,8 @@ bind bslc_sdat bslc_sdat_chk #(
     .LOC_W    (LOC_W),
     .DQ_DEPTH (BSLC_DOP_DEPTH),
     .RSP_DEPTH(BSLC_RSP_DEPTH),
-    .SWAPS    (SWAPS)
+    .SWAPS    (SWAPS),
+    .SWAP_BUILT(BUILD == 0)
 ) u_sdat_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -414,14 +440,9 @@ bind bslc_sdat bslc_sdat_chk #(
     }),
     .stage_loc({s3_loc, s2_op_q[BSLC_DQ_LOC_LSB+:14], s1_op_q[BSLC_DQ_LOC_LSB+:14]}),
     .retire_no_write(live3 && s3_op_q[BSLC_PW_WLOC] && !we3),
-    .dest_issue(u_swap.load),
-    .dest_idx(u_swap.cand_idx_q),
     .dest_land(dest_write),
-    .dest_land_idx(u_swap.coded_idx_q),
     .reloc_done(sdat_reloc_done),
     .reloc_done_idx(sdat_reloc_done_idx),
-    .swap_armed(u_swap.armed_q),
     .swap_wr_issue(dq_issue && u_issue.hd_swap_wr),
-    .swap_wr_idx(dq_head[BSLC_DQ_TRK_LSB+:SWAP_W]),
-    .swap_loc2(u_swap.loc2_q)
+    .swap_wr_idx(dq_head[BSLC_DQ_TRK_LSB+:SWAP_W])
 );

@@ -165,11 +165,97 @@ module bslc_slice #(
   wire [       31:0] sdat_poison_tag;
   wire               sdat_reloc_done;
   wire [        3:0] sdat_reloc_done_idx;
+  wire               sdat_victim_retire;
 
   // The control side needs only to know whether a write covers the whole line.
   wire               sl_wfull = &xsl_wmask;
 
   // TAG CONTROL
+  // The decoupled file list defines BSLC_DECOUPLED. The two controls share
+  // one instance name, which a generate block would hide behind its own
+  // scope, and the testbench reaches the arrays by that name.
+`ifdef BSLC_DECOUPLED
+  bslc_sctl_dec #(
+      .BUILD      (BUILD),
+      .SLICE      (SLICE),
+      .ROWS       (ROWS),
+      .MSHRS      (MSHRS),
+      .WBTS       (WBTS),
+      .RETRY_DEPTH(RETRY_DEPTH)
+  ) u_sctl (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .xsl_req_valid         (xsl_req_valid),
+      .xsl_req               (xsl_req),
+      .xsl_wfull             (sl_wfull),
+      .sdat_in_wslot         (sdat_in_wslot),
+      .sl_req_credit         (sl_req_credit),
+      .kc_key_valid          (kc_key_valid),
+      .kc_key_slot           (kc_key_slot),
+      .kc_key                (kc_key),
+      .kc_epoch              (kc_epoch),
+      .kc_trans_active       (kc_trans_active),
+      .blk_init_done         (blk_init_done),
+      .sl_init_done          (sl_init_done),
+      .sl_reloc_done         (sl_reloc_done),
+      .sl_reloc_ptr          (sl_reloc_ptr),
+      .sl_reloc_busy         (sl_reloc_busy),
+      .sl_loss               (sl_loss),
+      .cfg_reloc_period      (cfg_reloc_period),
+      .cfg_part_cap_slice    (cfg_part_cap_slice),
+      .cfg_loss_clear        (cfg_loss_clear),
+      .sctl_dop_valid        (sctl_dop_valid),
+      .sctl_dop_kind         (sctl_dop_kind),
+      .sctl_dop_loc          (sctl_dop_loc),
+      .sctl_dop_loc2         (sctl_dop_loc2),
+      .sctl_dop_trk          (sctl_dop_trk),
+      .sctl_dop_wslot        (sctl_dop_wslot),
+      .sctl_dop_port         (sctl_dop_port),
+      .sctl_dop_token        (sctl_dop_token),
+      .sctl_dop_mshr         (sctl_dop_mshr),
+      .sctl_dop_tag          (sctl_dop_tag),
+      .sctl_dop_dirty        (sctl_dop_dirty),
+      .sctl_dop_part         (sctl_dop_part),
+      .sctl_dop_resp         (sctl_dop_resp),
+      .sctl_dop_write        (sctl_dop_write),
+      .sdat_dop_credit       (sdat_dop_credit),
+      .sctl_fetch_valid      (sctl_fetch_valid),
+      .sctl_fetch_mshr       (sctl_fetch_mshr),
+      .sctl_fetch_tag        (sctl_fetch_tag),
+      .sctl_fetch_loc        (sctl_fetch_loc),
+      .sctl_fetch_install    (sctl_fetch_install),
+      .sctl_fetch_fwd        (sctl_fetch_fwd),
+      .sctl_fetch_port       (sctl_fetch_port),
+      .sctl_fetch_token      (sctl_fetch_token),
+      .sctl_fetch_merge      (sctl_fetch_merge),
+      .sctl_fetch_part       (sctl_fetch_part),
+      .sdat_mshr_done        (sdat_mshr_done),
+      .sdat_mshr_done_idx    (sdat_mshr_done_idx),
+      .sdat_mshr_done_resp   (sdat_mshr_done_resp),
+      .sdat_wbt_credit       (sdat_wbt_credit),
+      .sdat_wbt_valid        (sdat_wbt_valid),
+      .sdat_wbt_tag          (sdat_wbt_tag),
+      .sdat_victim_retire    (sdat_victim_retire),
+      .sdat_poison_add       (sdat_poison_add),
+      .sdat_poison_tag       (sdat_poison_tag),
+      .sdat_reloc_done       (sdat_reloc_done),
+      .sdat_reloc_done_idx   (sdat_reloc_done_idx),
+      .sctl_ev_hit_valid     (ev_hit_valid),
+      .sctl_ev_hit_part      (ev_hit_part),
+      .sctl_ev_miss_valid    (ev_miss_valid),
+      .sctl_ev_miss_part     (ev_miss_part),
+      .occ                   (occ),
+      .sctl_ev_tecc_valid     (ev_tecc_valid),
+      .sctl_ev_tecc_uncorr    (ev_tecc_uncorr),
+      .sctl_ev_tecc_array     (ev_tecc_array),
+      .sctl_ev_tecc_loc       (ev_tecc_loc),
+      .sctl_ev_tecc_line_valid(ev_tecc_line_valid),
+      .sctl_ev_tecc_line      (ev_tecc_line),
+      .sctl_ev_tecc_syndrome  (ev_tecc_syndrome),
+      .sctl_ev_poison_ovf    (ev_poison_ovf)
+  );
+
+`else
   bslc_sctl #(
       .BUILD      (BUILD),
       .SLICE      (SLICE),
@@ -230,6 +316,7 @@ module bslc_slice #(
       .sdat_wbt_credit       (sdat_wbt_credit),
       .sdat_wbt_valid        (sdat_wbt_valid),
       .sdat_wbt_tag          (sdat_wbt_tag),
+      .sdat_victim_retire    (sdat_victim_retire),
       .sdat_poison_add       (sdat_poison_add),
       .sdat_poison_tag       (sdat_poison_tag),
       .sdat_reloc_done       (sdat_reloc_done),
@@ -249,8 +336,11 @@ module bslc_slice #(
       .sctl_ev_poison_ovf    (ev_poison_ovf)
   );
 
+`endif
+
   // DATA SIDE
   bslc_sdat #(
+      .BUILD(BUILD),
       .SLICE(SLICE),
       .ROWS (ROWS),
       .MSHRS(MSHRS),
@@ -297,6 +387,7 @@ module bslc_slice #(
       .sdat_wbt_tag          (sdat_wbt_tag),
       .sdat_poison_add       (sdat_poison_add),
       .sdat_poison_tag       (sdat_poison_tag),
+      .sdat_victim_retire    (sdat_victim_retire),
       .sdat_reloc_done       (sdat_reloc_done),
       .sdat_reloc_done_idx   (sdat_reloc_done_idx),
       .sl_rsp_valid          (sl_rsp_valid),

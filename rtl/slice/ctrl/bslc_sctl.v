@@ -76,6 +76,10 @@ module bslc_sctl #(
     input               sdat_wbt_credit,
     input [   WBTS-1:0] sdat_wbt_valid,
     input [WBTS*32-1:0] sdat_wbt_tag,
+    // Victim reads lock no data entry in this build.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input               sdat_victim_retire,
+    /* verilator lint_on UNUSEDSIGNAL */
     input               sdat_poison_add,
     input [       31:0] sdat_poison_tag,
     input               sdat_reloc_done,
@@ -266,6 +270,14 @@ module bslc_sctl #(
       .reloc_tag         (reloc_tag),
       .reloc_part        (reloc_part),
       .reloc_row         (reloc_row),
+      .mshr_pass_sub     (SCTL_PASS_INVAL),
+      .mshr_pass_dent    (14'd0),
+      .mshr_pass_aux     (15'd0),
+      .mshr_pass_reqw    (48'd0),
+      .mshr_pass_wslot   (5'd0),
+      .mshr_pass_wfull   (1'b0),
+      .reloc_dent        (14'd0),
+      .reloc_aux         (15'd0),
       .mshr_ret_s8       (sctl_mshr_ret_s8),
       .wbt_ret_s8        (sctl_wbt_ret_s8),
       .dop_ret_s8        (sctl_dop_ret_s8),
@@ -496,6 +508,16 @@ module bslc_sctl #(
   wire               sctl_pass_again_s8;
   wire               sctl_cap_retry_s8;
 
+  // The data-entry ports of the MSHRs and trackers serve the decoupled build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          85:0] sctl_dent_unused;
+  wire [     MSHRS-1:0] sctl_mshr_dent_lock_unused;
+  wire [     MSHRS-1:0] sctl_mshr_evict_unused;
+  wire [  MSHRS*14-1:0] sctl_mshr_dent_unused;
+  wire [      WBTS-1:0] sctl_wbt_dent_lock_unused;
+  wire [   WBTS*14-1:0] sctl_wbt_dent_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Only an allocating S8 op keeps its pick from the S7 op. A pass or a
   // relocation op holds no MSHR credit, and its pick can be the one MSHR
   // left for the miss behind it.
@@ -514,12 +536,25 @@ module bslc_sctl #(
       .mshr_pass_release   (sctl_pass_release_s8),
       .mshr_pass_idx_s8    (sctl_ref_s8),
       .mshr_pass_again     (sctl_pass_again_s8),
+      .mshr_alloc_bank     (5'd0),
+      .mshr_alloc_dent     (14'd0),
+      .mshr_alloc_evict    (1'b0),
+      .mshr_alloc_op       (54'd0),
+      .mshr_evict_done     (1'b0),
+      .mshr_evict_redraw   (1'b0),
+      .mshr_redraw_dent    (14'd0),
       .sdat_mshr_done      (sdat_mshr_done),
       .sdat_mshr_done_idx  (sdat_mshr_done_idx),
       .sdat_mshr_done_resp (sdat_mshr_done_resp),
       .mshr_pass_req       (mshr_pass_req),
       .mshr_pass_idx       (mshr_pass_idx),
       .mshr_pass_line      (mshr_pass_line),
+      .mshr_pass_sub       (sctl_dent_unused[2:0]),
+      .mshr_pass_dent      (sctl_dent_unused[16:3]),
+      .mshr_pass_aux       (sctl_dent_unused[31:17]),
+      .mshr_pass_reqw      (sctl_dent_unused[79:32]),
+      .mshr_pass_wslot     (sctl_dent_unused[84:80]),
+      .mshr_pass_wfull     (sctl_dent_unused[85]),
       .mshr_pass_take      (sctl_take_pass),
       .mshr_cmp_tag_s6     (sctl_tag_s6),
       .mshr_cmp_rows_s6    (sctl_rows_s6),
@@ -534,7 +569,10 @@ module bslc_sctl #(
       .mshr_row_busy       (mshr_row_busy),
       .mshr_valid          (mshr_valid),
       .mshr_gen            (mshr_gen),
-      .mshr_release_count  (mshr_release_count)
+      .mshr_release_count  (mshr_release_count),
+      .mshr_dent_lock      (sctl_mshr_dent_lock_unused),
+      .mshr_evict_pending  (sctl_mshr_evict_unused),
+      .mshr_dent           (sctl_mshr_dent_unused)
   );
 
   bslc_sctl_wbt #(
@@ -546,7 +584,12 @@ module bslc_sctl #(
       .sdat_wbt_tag  (sdat_wbt_tag),
       .wbt_cmp_tag_s6(sctl_tag_s6),
       .wbt_match_s7  (wbt_match_s7),
-      .wbt_gen       (wbt_gen)
+      .wbt_gen       (wbt_gen),
+      .wbt_dlock_set  (1'b0),
+      .wbt_dlock_dent (14'd0),
+      .wbt_dlock_issue(1'b0),
+      .wbt_dent_lock  (sctl_wbt_dent_lock_unused),
+      .wbt_dent       (sctl_wbt_dent_unused)
   );
 
   bslc_sctl_retry #(

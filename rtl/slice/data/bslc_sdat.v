@@ -1,5 +1,6 @@
 // Data side of one slice, from the write-data buffer to the downstream master.
 module bslc_sdat #(
+    parameter BUILD = 0,
     parameter SLICE = 0,
     parameter ROWS  = 1024,
     parameter MSHRS = 64,
@@ -58,6 +59,7 @@ module bslc_sdat #(
     output [WBTS*32-1 : 0] sdat_wbt_tag,
     output                 sdat_poison_add,
     output [         31:0] sdat_poison_tag,
+    output                 sdat_victim_retire,
 
     // RESPONSES
     output         sl_rsp_valid,
@@ -713,44 +715,73 @@ module bslc_sdat #(
   );
 
   // SWAP BUFFER
+  // Only the skewed build moves data, so the decoupled build has no swap
+  // buffer and never sees a swap op or a destination write.
   wire swap_merge_bad;
 
-  bslc_sdat_swap #(
-      .SWAPS(SWAPS),
-      .IDX_W(SWAP_W),
-      .LOC_W(14)
-  ) u_swap (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rec_valid   (sctl_dop_valid && sctl_dop_kind == BSLC_DOP_SWAP_RD),
-      .rec_idx     (sctl_dop_trk),
-      .rec_loc2    (sctl_dop_loc2),
-      .arm_valid   (swap_arm),
-      .arm_idx     (swap_arm_idx),
-      .disarm      (swap_disarm),
-      .head_loc    (hd_loc),
-      .head_match  (hd_dest),
-      .head_open   (hd_dest_open),
-      .head_idx    (hd_dest_idx),
-      .head_merge  (head_merge),
-      .merge_valid (live3 && s3_swap_merge),
-      .source_valid(live3 && s3_swap_rd),
-      .upd_idx     (s3_swap_idx),
-      .upd_data    (s3_swap_rd ? s3_old_q : s3_new_q[511:0]),
-      .upd_mask    (s3_mask),
-      .upd_double  (s3_double_q),
-      .merge_bad   (swap_merge_bad),
-      .busy        (swap_busy),
-      .dest_valid  (dest_valid),
-      .dest_loc    (dest_loc),
-      .dest_col0   (dest_col0),
-      .dest_col1   (dest_col1),
-      .dest_write  (dest_write),
-      .done_valid  (sdat_reloc_done),
-      .done_idx    (sdat_reloc_done_idx)
-  );
+  generate
+    if (BUILD == BSLC_BUILD_SKEWED) begin : g_swap
+      bslc_sdat_swap #(
+          .SWAPS(SWAPS),
+          .IDX_W(SWAP_W),
+          .LOC_W(14)
+      ) u_swap (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .rec_valid   (sctl_dop_valid && sctl_dop_kind == BSLC_DOP_SWAP_RD),
+          .rec_idx     (sctl_dop_trk),
+          .rec_loc2    (sctl_dop_loc2),
+          .arm_valid   (swap_arm),
+          .arm_idx     (swap_arm_idx),
+          .disarm      (swap_disarm),
+          .head_loc    (hd_loc),
+          .head_match  (hd_dest),
+          .head_open   (hd_dest_open),
+          .head_idx    (hd_dest_idx),
+          .head_merge  (head_merge),
+          .merge_valid (live3 && s3_swap_merge),
+          .source_valid(live3 && s3_swap_rd),
+          .upd_idx     (s3_swap_idx),
+          .upd_data    (s3_swap_rd ? s3_old_q : s3_new_q[511:0]),
+          .upd_mask    (s3_mask),
+          .upd_double  (s3_double_q),
+          .merge_bad   (swap_merge_bad),
+          .busy        (swap_busy),
+          .dest_valid  (dest_valid),
+          .dest_loc    (dest_loc),
+          .dest_col0   (dest_col0),
+          .dest_col1   (dest_col1),
+          .dest_write  (dest_write),
+          .done_valid  (sdat_reloc_done),
+          .done_idx    (sdat_reloc_done_idx)
+      );
+    end else begin : g_no_swap
+      // Swap controls are unused without the buffer.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SWAPS-1:0] no_swap_disarm = swap_disarm;
+      wire no_swap_arm = swap_arm;
+      wire [SWAP_W-1:0] no_swap_arm_idx = swap_arm_idx;
+      wire no_swap_dest_write = dest_write;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign hd_dest             = 1'b0;
+      assign hd_dest_open        = 1'b0;
+      assign hd_dest_idx         = {SWAP_W{1'b0}};
+      assign head_merge          = 1'b0;
+      assign swap_merge_bad      = 1'b0;
+      assign swap_busy           = {SWAPS{1'b0}};
+      assign dest_valid          = 1'b0;
+      assign dest_loc            = 14'd0;
+      assign dest_col0           = 288'd0;
+      assign dest_col1           = 288'd0;
+      assign sdat_reloc_done     = 1'b0;
+      assign sdat_reloc_done_idx = 4'd0;
+    end
+  endgenerate
 
   // RETIRE
+  // A victim read is counted once, at retire, since a squash can issue it twice.
+  assign sdat_victim_retire = live3 && s3_victim;
   assign dq_retire = live3 && s3_dop;
   assign fill_retire = live3 && s3_fill;
   assign fill_retire_mshr = s3_mshr;
