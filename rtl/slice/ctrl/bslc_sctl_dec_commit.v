@@ -119,8 +119,8 @@ module bslc_sctl_dec_commit #(
     output reg [       101:0] sctl_q1_s8,
     output                    sctl_q2_valid_s8,
     output reg [       101:0] sctl_q2_s8,
-    output                    sctl_vic_dlock_s8,
-    output     [  DENT_W-1:0] sctl_vic_dent_s8,
+    output                    sctl_wbt_dlock_s8,
+    output     [  DENT_W-1:0] sctl_wbt_dlock_dent_s8,
     output                    sctl_retry_push_s8,
     output                    sctl_retry_new_s8,
     output reg [         4:0] sctl_retry_slot_s8,
@@ -393,8 +393,8 @@ module bslc_sctl_dec_commit #(
   assign sctl_evict_redraw_s8 = dc_keep && dc_evict_redraw_q;
   assign sctl_q1_valid_s8 = dc_keep && dc_q1_use_q;
   assign sctl_q2_valid_s8 = dc_keep && dc_q2_use_q;
-  assign sctl_vic_dlock_s8 = sctl_q1_valid_s8 && sctl_q1_s8[SCTL_Q_LOCK_BIT];
-  assign sctl_vic_dent_s8 = sctl_q1_s8[SCTL_Q_LOC_LSB+:DENT_W];
+  assign sctl_wbt_dlock_s8 = sctl_q1_valid_s8 && sctl_q1_s8[SCTL_Q_LOCK_BIT];
+  assign sctl_wbt_dlock_dent_s8 = sctl_q1_s8[SCTL_Q_LOC_LSB+:DENT_W];
   assign sctl_retry_push_s8 = (dc_demand_q || dc_replay_src_q) && (dc_retry_q || dc_drop);
   assign sctl_retry_new_s8 = dc_demand_q && (dc_retry_q || dc_drop);
   assign sctl_hold_kind_s8    = dc_replay_q ? SCTL_HOLD_NONE : dc_late ? dlock_kind_s8 :

@@ -60,6 +60,10 @@ module bslc_sctl_dec_decide #(
     input  [      10:0] dlock_idx_s8,
     input  [       1:0] dlock_gen_s8,
 
+    // entries a capture at S7 would take, for the abandon check of relocation
+    output        lk_cap_s7,
+    output [23:0] lk_cap_vec_s7,
+
     // S8 commit record
     output                sctl_valid_s8,
     output [        47:0] sctl_req_s8,
@@ -89,8 +93,8 @@ module bslc_sctl_dec_decide #(
     output [       101:0] sctl_q1_s8,
     output                sctl_q2_valid_s8,
     output [       101:0] sctl_q2_s8,
-    output                sctl_vic_dlock_s8,
-    output [  DENT_W-1:0] sctl_vic_dent_s8,
+    output                sctl_wbt_dlock_s8,
+    output [  DENT_W-1:0] sctl_wbt_dlock_dent_s8,
     output                sctl_retry_push_s8,
     output                sctl_retry_new_s8,
     output [         4:0] sctl_retry_slot_s8,
@@ -710,8 +714,7 @@ module bslc_sctl_dec_decide #(
             Q_MERGE_FILL
           );
         end else begin
-          lk_q2 = make_q(1'b1, SCTL_DOP_WR_FULL, lk_fill_fptr, 6'd0, lk_tag, 1'b0, lk_part,
-                         Q_PLAIN);
+          lk_q2 = make_q(1'b1, SCTL_DOP_WR_FULL, lk_fill_fptr, 6'd0, lk_tag, 1'b0, lk_part, Q_PLAIN);
         end
       end
     end else begin
@@ -760,7 +763,9 @@ module bslc_sctl_dec_decide #(
   // The source of a move is written at its captured row, off the read rows.
   wire [BANKS-1:0] lk_alt_vec = lk_move ? ({{(BANKS - 1) {1'b0}}, 1'b1} << lk_trk) : {BANKS{1'b0}};
 
-  // HIT CHECK
+  // HIT AND CAPTURE CHECKS
+  assign lk_cap_s7       = lk_valid_s7 && lk_capture;
+  assign lk_cap_vec_s7   = lk_cap_vec;
   assign lk_hit_valid_s7 = lk_valid_s7 && lk_hit;
   assign lk_hit_dent_s7  = lk_hit_fptr[DENT_W-1:0];
 
@@ -870,8 +875,8 @@ module bslc_sctl_dec_decide #(
       .sctl_q1_s8            (sctl_q1_s8),
       .sctl_q2_valid_s8      (sctl_q2_valid_s8),
       .sctl_q2_s8            (sctl_q2_s8),
-      .sctl_vic_dlock_s8     (sctl_vic_dlock_s8),
-      .sctl_vic_dent_s8      (sctl_vic_dent_s8),
+      .sctl_wbt_dlock_s8     (sctl_wbt_dlock_s8),
+      .sctl_wbt_dlock_dent_s8(sctl_wbt_dlock_dent_s8),
       .sctl_retry_push_s8    (sctl_retry_push_s8),
       .sctl_retry_new_s8     (sctl_retry_new_s8),
       .sctl_retry_slot_s8    (sctl_retry_slot_s8),
