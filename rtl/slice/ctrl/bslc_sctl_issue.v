@@ -1,9 +1,12 @@
 // Tag-pipeline issue: input FIFO, S0 arbitration and the credit counters behind it.
 module bslc_sctl_issue #(
+    parameter BUILD       = 0,
     parameter MSHRS       = 64,
     parameter WBTS        = 64,
     parameter RETRY_DEPTH = 32,
-    parameter ROW_W       = 10
+    parameter ROW_W       = 10,
+    parameter DENT_W      = 14,
+    parameter TRK_W       = (BUILD == 1) ? 5 : 4
 ) (
     input clk,
     input rst_n,
@@ -39,10 +42,20 @@ module bslc_sctl_issue #(
     input             reloc_req,
     input             reloc_overdue,
     input             reloc_capture,
-    input [      3:0] reloc_trk,
+    input [TRK_W-1:0] reloc_trk,
     input [     31:0] reloc_tag,
     input [      3:0] reloc_part,
     input [ROW_W-1:0] reloc_row,
+
+    // pass and move fields of the decoupled build
+    input [       2:0] mshr_pass_sub,
+    input [DENT_W-1:0] mshr_pass_dent,
+    input [      14:0] mshr_pass_aux,
+    input [      47:0] mshr_pass_reqw,
+    input [       4:0] mshr_pass_wslot,
+    input              mshr_pass_wfull,
+    input [DENT_W-1:0] reloc_dent,
+    input [      14:0] reloc_aux,
 
     // credit returns
     input       mshr_ret_s8,
@@ -141,7 +154,12 @@ module bslc_sctl_issue #(
   // an MSHR freed while the oldest ready retry entry waits is kept for it.
   wire issue_reloc_first = reloc_req && reloc_overdue;
 
-  assign take_pass = issue_run && mshr_pass_req;
+  // An evict pass may hand its owner to a writeback tracker and queue the
+  // victim read and the fill or write, so it reserves like a demand op.
+  wire issue_pass_evict = (BUILD == BSLC_BUILD_DECOUPLED) && (mshr_pass_sub == SCTL_PASS_EVICT);
+  wire [4:0] issue_reloc_trk;  // tracker of a relocation op, five bits in both builds
+
+  assign take_pass = issue_run && mshr_pass_req && (!issue_pass_evict || issue_data_credits);
   assign take_replay = issue_run && !mshr_pass_req && retry_sel_valid && issue_credits;
   assign take_demand = issue_run && !mshr_pass_req && !retry_sel_valid && !issue_reloc_first &&
       !issue_in_empty && issue_credits && (issue_retry_avail_q != 6'd0);
@@ -151,7 +169,8 @@ module bslc_sctl_issue #(
   assign take_any = take_pass || take_replay || take_demand || take_reloc;
 
   wire issue_take_mshr = take_replay || take_demand;
-  wire issue_take_data = take_replay || take_demand || (take_reloc && !reloc_capture);
+  wire issue_take_data = take_replay || take_demand || (take_reloc && !reloc_capture) ||
+      (take_pass && issue_pass_evict);
 
   // S0 OP
   reg [SCTL_OP_W-1:0] issue_op;
@@ -169,7 +188,7 @@ module bslc_sctl_issue #(
       issue_op[SCTL_OP_WFULL_BIT]              = retry_sel_wfull;
     end else if (take_reloc) begin
       issue_op[SCTL_OP_SRC_LSB+:2]                             = SCTL_SRC_RELOC;
-      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]                 = {reloc_capture, 1'b0, reloc_trk};
+      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]                 = {reloc_capture, issue_reloc_trk};
       issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W]   = reloc_tag;
       issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_PART_LSB+:BSLC_PART_W] = reloc_part;
       issue_op[SCTL_OP_ROW_LSB+:ROW_W]                         = reloc_row;
@@ -179,8 +198,45 @@ module bslc_sctl_issue #(
     end
   end
 
-  assign op_s0  = issue_op;
-  assign tag_s0 = issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
+  // DECOUPLED FIELDS
+  // An evict pass carries the whole request of its MSHR, so that its commit
+  // can release the fetch or the full-line write. A move carries the data
+  // entry and the source location of its line.
+  reg [SCTL_OP_W-1:0] issue_op_dec;
+
+  generate
+    if (BUILD == BSLC_BUILD_DECOUPLED) begin : g_dec_op
+      assign issue_reloc_trk = reloc_trk;
+      always @* begin
+        issue_op_dec = issue_op;
+        if (mshr_pass_req) begin
+          issue_op_dec[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W] = mshr_pass_sub;
+          issue_op_dec[SCTL_OP_DENT_LSB+:DENT_W] = mshr_pass_dent;
+          issue_op_dec[SCTL_OP_AUX_LSB+:SCTL_OP_AUX_W] = mshr_pass_aux;
+          if (issue_pass_evict) begin
+            issue_op_dec[SCTL_OP_REQ_LSB+:BSLC_REQ_W] = mshr_pass_reqw;
+            issue_op_dec[SCTL_OP_WSLOT_LSB+:5]        = mshr_pass_wslot;
+            issue_op_dec[SCTL_OP_WFULL_BIT]           = mshr_pass_wfull;
+          end
+        end else if (!retry_sel_valid && take_reloc) begin
+          issue_op_dec[SCTL_OP_DENT_LSB+:DENT_W] = reloc_dent;
+          issue_op_dec[SCTL_OP_AUX_LSB+:SCTL_OP_AUX_W] = reloc_aux;
+        end
+      end
+    end else begin : g_skew_op
+      assign issue_reloc_trk = {1'b0, reloc_trk};
+      always @* begin
+        issue_op_dec = issue_op;
+      end
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire issue_unused = ^{mshr_pass_sub, mshr_pass_dent, mshr_pass_aux, mshr_pass_reqw,
+                            mshr_pass_wslot, mshr_pass_wfull, reloc_dent, reloc_aux};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  assign op_s0  = issue_op_dec;
+  assign tag_s0 = issue_op_dec[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
 
   // CREDIT COUNTERS
   always @(posedge clk or negedge rst_n) begin

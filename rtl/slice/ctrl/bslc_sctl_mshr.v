@@ -1,7 +1,11 @@
 // Miss status holding registers with their line and location locks.
 module bslc_sctl_mshr #(
-    parameter MSHRS = 64,
-    parameter ROW_W = 10
+    parameter BUILD  = 0,
+    parameter MSHRS  = 64,
+    parameter ROW_W  = 10,
+    parameter DENT_W = 14,
+    parameter RSETS  = (BUILD == 1) ? 2 : 16,  // independent rows of an op
+    parameter LBANKS = (BUILD == 1) ? 24 : 16  // banks of the location lock vector
 ) (
     input clk,
     input rst_n,
@@ -15,7 +19,16 @@ module bslc_sctl_mshr #(
     input             mshr_alloc_install,
     input             mshr_pass_release,
     input [      5:0] mshr_pass_idx_s8,
-    input             mshr_pass_again,   // the pass saw a tag error and goes again
+    input             mshr_pass_again,     // the pass saw a tag error and goes again
+
+    // decoupled build: data entry, own location and evict pass
+    input [       4:0] mshr_alloc_bank,
+    input [DENT_W-1:0] mshr_alloc_dent,
+    input              mshr_alloc_evict,   // random draw, an evict pass must commit first
+    input [      53:0] mshr_alloc_op,      // {wfull, wslot, req} for the released fill or write
+    input              mshr_evict_done,
+    input              mshr_evict_redraw,  // uncorrectable reverse pointer, new entry below
+    input [DENT_W-1:0] mshr_redraw_dent,
 
     // fill completion
     input       sdat_mshr_done,
@@ -23,17 +36,23 @@ module bslc_sctl_mshr #(
     input [1:0] sdat_mshr_done_resp,
 
     // invalidating pass request to S0
-    output        mshr_pass_req,
-    output [ 5:0] mshr_pass_idx,
-    output [31:0] mshr_pass_line,
-    input         mshr_pass_take,
+    output              mshr_pass_req,
+    output [       5:0] mshr_pass_idx,
+    output [      31:0] mshr_pass_line,
+    output [       2:0] mshr_pass_sub,
+    output [DENT_W-1:0] mshr_pass_dent,
+    output [      14:0] mshr_pass_aux,
+    output [      47:0] mshr_pass_reqw,
+    output [       4:0] mshr_pass_wslot,
+    output              mshr_pass_wfull,
+    input               mshr_pass_take,
 
     // lock comparison at S6, registered for S7
-    input  [        31:0] mshr_cmp_tag_s6,
-    input  [16*ROW_W-1:0] mshr_cmp_rows_s6,
-    output [   MSHRS-1:0] mshr_line_match_s7,
-    output [   MSHRS-1:0] mshr_loc_match_s7,
-    output [        15:0] mshr_loc_lock_s7,
+    input  [           31:0] mshr_cmp_tag_s6,
+    input  [RSETS*ROW_W-1:0] mshr_cmp_rows_s6,
+    output [      MSHRS-1:0] mshr_line_match_s7,
+    output [      MSHRS-1:0] mshr_loc_match_s7,
+    output [     LBANKS-1:0] mshr_loc_lock_s7,
 
     // free entry for the S7 op, never the one the S8 op took
     input        mshr_pick_excl_valid,
@@ -48,12 +67,19 @@ module bslc_sctl_mshr #(
     // holder state for retry readiness
     output [  MSHRS-1:0] mshr_valid,
     output [MSHRS*2-1:0] mshr_gen,
-    output [        1:0] mshr_release_count
+    output [        1:0] mshr_release_count,
+
+    // data-entry holders, decoupled build
+    output [       MSHRS-1:0] mshr_dent_lock,
+    output [       MSHRS-1:0] mshr_evict_pending,
+    output [MSHRS*DENT_W-1:0] mshr_dent
 );
 
   // Shared include files hold more constants than one module uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "bslc_axi.vh"
+  `include "bslc_cfg.vh"
+  `include "bslc_sctl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // ENTRY STATE
@@ -64,6 +90,9 @@ module bslc_sctl_mshr #(
   reg [31:0] mshr_line_q[0:MSHRS-1];
   reg [3:0] mshr_way_q[0:MSHRS-1];
   reg [ROW_W-1:0] mshr_row_q[0:MSHRS-1];
+  reg [MSHRS-1:0] mshr_skew_q;  // decoupled build, way and row as above
+  reg [MSHRS-1:0] mshr_evict_req_q;  // an evict pass is to be issued
+  reg [MSHRS-1:0] mshr_evict_pend_q;  // the evict pass has not committed
 
   wire mshr_done_fail = sdat_mshr_done && (sdat_mshr_done_resp != BSLC_RESP_OKAY) &&
       mshr_install_q[sdat_mshr_done_idx];
@@ -92,7 +121,7 @@ module bslc_sctl_mshr #(
       if (mshr_pass_take) begin
         mshr_pending_q[mshr_pass_idx] <= 1'b0;
       end
-      if (mshr_pass_again) begin
+      if (mshr_pass_again && !mshr_evict_pend_q[mshr_pass_idx_s8]) begin
         mshr_pending_q[mshr_pass_idx_s8] <= 1'b1;
       end
       if (mshr_pass_release) begin
@@ -101,11 +130,43 @@ module bslc_sctl_mshr #(
     end
   end
 
+  // The decoupled build keeps the bank as skew and way. Bank minus 12 has
+  // the low bits of bank plus 4.
+  wire mshr_alloc_skew = (BUILD == BSLC_BUILD_DECOUPLED) && (mshr_alloc_bank >= 5'd12);
+  wire [3:0] mshr_alloc_way_c = (BUILD != BSLC_BUILD_DECOUPLED) ? mshr_alloc_way :
+      mshr_alloc_skew ? (mshr_alloc_bank[3:0] + 4'd4) : mshr_alloc_bank[3:0];
+
   always @(posedge clk) begin
     if (mshr_alloc_valid) begin
       mshr_line_q[mshr_alloc_idx] <= mshr_alloc_line;
-      mshr_way_q[mshr_alloc_idx]  <= mshr_alloc_way;
+      mshr_way_q[mshr_alloc_idx]  <= mshr_alloc_way_c;
       mshr_row_q[mshr_alloc_idx]  <= mshr_alloc_row;
+    end
+  end
+
+  // EVICT PASS STATE
+  // A pass that replays goes again as the kind it was, and a redraw after an
+  // uncorrectable reverse pointer issues a new evict pass for the new entry.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_skew_q       <= {MSHRS{1'b0}};
+      mshr_evict_req_q  <= {MSHRS{1'b0}};
+      mshr_evict_pend_q <= {MSHRS{1'b0}};
+    end else if (BUILD == BSLC_BUILD_DECOUPLED) begin
+      if (mshr_alloc_valid) begin
+        mshr_skew_q[mshr_alloc_idx]       <= mshr_alloc_skew;
+        mshr_evict_req_q[mshr_alloc_idx]  <= mshr_alloc_evict;
+        mshr_evict_pend_q[mshr_alloc_idx] <= mshr_alloc_evict;
+      end
+      if (mshr_pass_take) begin
+        mshr_evict_req_q[mshr_pass_idx] <= 1'b0;
+      end
+      if ((mshr_pass_again || mshr_evict_redraw) && mshr_evict_pend_q[mshr_pass_idx_s8]) begin
+        mshr_evict_req_q[mshr_pass_idx_s8] <= 1'b1;
+      end
+      if (mshr_evict_done) begin
+        mshr_evict_pend_q[mshr_pass_idx_s8] <= 1'b0;
+      end
     end
   end
 
@@ -114,41 +175,116 @@ module bslc_sctl_mshr #(
   always @* begin
     mshr_pass_idx_c = 6'd0;
     for (m = MSHRS - 1; m >= 0; m = m - 1) begin
-      if (mshr_pending_q[m]) begin
+      if (mshr_pending_q[m] || mshr_evict_req_q[m]) begin
         mshr_pass_idx_c = m[5:0];
       end
     end
   end
 
-  assign mshr_pass_req  = |mshr_pending_q;
+  assign mshr_pass_req  = |(mshr_pending_q | mshr_evict_req_q);
   assign mshr_pass_idx  = mshr_pass_idx_c;
   assign mshr_pass_line = mshr_line_q[mshr_pass_idx_c];
 
+  // DECOUPLED HOLDER STATE AND PASS FIELDS
+  generate
+    if (BUILD == BSLC_BUILD_DECOUPLED) begin : g_dent
+      reg [DENT_W-1:0] mshr_dent_q[0:MSHRS-1];
+      reg [      53:0] mshr_op_q  [0:MSHRS-1];
+
+      always @(posedge clk) begin
+        if (mshr_alloc_valid) begin
+          mshr_dent_q[mshr_alloc_idx] <= mshr_alloc_dent;
+          mshr_op_q[mshr_alloc_idx]   <= mshr_alloc_op;
+        end
+        if (mshr_evict_redraw) begin
+          mshr_dent_q[mshr_pass_idx_s8] <= mshr_redraw_dent;
+        end
+      end
+
+      genvar h;
+      for (h = 0; h < MSHRS; h = h + 1) begin : g_holder
+        assign mshr_dent[DENT_W*h+:DENT_W] = mshr_dent_q[h];
+      end
+
+      assign mshr_dent_lock = mshr_valid_q & mshr_install_q;
+      assign mshr_evict_pending = mshr_valid_q & mshr_evict_pend_q;
+      assign mshr_pass_sub = mshr_pending_q[mshr_pass_idx_c] ? SCTL_PASS_INVAL : SCTL_PASS_EVICT;
+      assign mshr_pass_dent = mshr_dent_q[mshr_pass_idx_c];
+      assign mshr_pass_aux = {
+        mshr_skew_q[mshr_pass_idx_c], mshr_way_q[mshr_pass_idx_c], mshr_row_q[mshr_pass_idx_c]
+      };
+      assign mshr_pass_reqw = mshr_op_q[mshr_pass_idx_c][47:0];
+      assign mshr_pass_wslot = mshr_op_q[mshr_pass_idx_c][52:48];
+      assign mshr_pass_wfull = mshr_op_q[mshr_pass_idx_c][53];
+      // The skewed way input is not used in this build.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire mshr_unused = ^mshr_alloc_way;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end else begin : g_no_dent
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire mshr_unused = ^{mshr_alloc_bank, mshr_alloc_dent, mshr_alloc_op, mshr_alloc_evict,
+                           mshr_evict_done, mshr_evict_redraw, mshr_redraw_dent, mshr_skew_q};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign mshr_dent          = {(MSHRS * DENT_W) {1'b0}};
+      assign mshr_dent_lock     = {MSHRS{1'b0}};
+      assign mshr_evict_pending = {MSHRS{1'b0}};
+      assign mshr_pass_sub      = SCTL_PASS_INVAL;
+      assign mshr_pass_dent     = {DENT_W{1'b0}};
+      assign mshr_pass_aux      = 15'd0;
+      assign mshr_pass_reqw     = 48'd0;
+      assign mshr_pass_wslot    = 5'd0;
+      assign mshr_pass_wfull    = 1'b0;
+    end
+  endgenerate
+
   // LOCK COMPARE
-  reg [MSHRS-1:0] mshr_line_match_c;
-  reg [MSHRS-1:0] mshr_loc_match_c;
-  reg [     15:0] mshr_loc_lock_c;
-  reg [MSHRS-1:0] mshr_line_match_q;
-  reg [MSHRS-1:0] mshr_loc_match_q;
-  reg [     15:0] mshr_loc_lock_q;
+  reg [ MSHRS-1:0] mshr_line_match_c;
+  reg [ MSHRS-1:0] mshr_loc_match_c;
+  reg [LBANKS-1:0] mshr_loc_lock_c;
+  reg [ MSHRS-1:0] mshr_line_match_q;
+  reg [ MSHRS-1:0] mshr_loc_match_q;
+  reg [LBANKS-1:0] mshr_loc_lock_q;
 
   always @* begin
-    mshr_loc_lock_c = 16'd0;
     for (m = 0; m < MSHRS; m = m + 1) begin
       mshr_line_match_c[m] = mshr_valid_q[m] && (mshr_line_q[m] == mshr_cmp_tag_s6);
-      mshr_loc_match_c[m] = mshr_valid_q[m] && mshr_install_q[m] &&
-          (mshr_cmp_rows_s6[ROW_W*mshr_way_q[m]+:ROW_W] == mshr_row_q[m]);
-      if (mshr_loc_match_c[m]) begin
-        mshr_loc_lock_c[mshr_way_q[m]] = 1'b1;
-      end
     end
   end
+
+  // A decoupled location is a skew, a way and a row, in bank 12 * skew + way.
+  generate
+    if (BUILD == BSLC_BUILD_DECOUPLED) begin : g_loc_dec
+      reg [4:0] mshr_bank_c;
+      always @* begin
+        mshr_loc_lock_c = {LBANKS{1'b0}};
+        for (m = 0; m < MSHRS; m = m + 1) begin
+          mshr_loc_match_c[m] = mshr_valid_q[m] && mshr_install_q[m] &&
+              (mshr_cmp_rows_s6[ROW_W*mshr_skew_q[m]+:ROW_W] == mshr_row_q[m]);
+          mshr_bank_c = {1'b0, mshr_way_q[m]} + (mshr_skew_q[m] ? 5'd12 : 5'd0);
+          if (mshr_loc_match_c[m]) begin
+            mshr_loc_lock_c[mshr_bank_c] = 1'b1;
+          end
+        end
+      end
+    end else begin : g_loc_skew
+      always @* begin
+        mshr_loc_lock_c = {LBANKS{1'b0}};
+        for (m = 0; m < MSHRS; m = m + 1) begin
+          mshr_loc_match_c[m] = mshr_valid_q[m] && mshr_install_q[m] &&
+              (mshr_cmp_rows_s6[ROW_W*mshr_way_q[m]+:ROW_W] == mshr_row_q[m]);
+          if (mshr_loc_match_c[m]) begin
+            mshr_loc_lock_c[mshr_way_q[m]] = 1'b1;
+          end
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mshr_line_match_q <= {MSHRS{1'b0}};
       mshr_loc_match_q  <= {MSHRS{1'b0}};
-      mshr_loc_lock_q   <= 16'd0;
+      mshr_loc_lock_q   <= {LBANKS{1'b0}};
     end else begin
       mshr_line_match_q <= mshr_line_match_c;
       mshr_loc_match_q  <= mshr_loc_match_c;

@@ -1,6 +1,8 @@
 // Lock view of the writeback trackers kept by the data side.
 module bslc_sctl_wbt #(
-    parameter WBTS = 64
+    parameter BUILD  = 0,
+    parameter WBTS   = 64,
+    parameter DENT_W = 14
 ) (
     input clk,
     input rst_n,
@@ -10,8 +12,20 @@ module bslc_sctl_wbt #(
 
     input  [      31:0] wbt_cmp_tag_s6,
     output [  WBTS-1:0] wbt_match_s7,
-    output [WBTS*2-1:0] wbt_gen
+    output [WBTS*2-1:0] wbt_gen,
+
+    // data entries of victim reads not yet issued, decoupled build
+    input                    wbt_dlock_set,
+    input  [     DENT_W-1:0] wbt_dlock_dent,
+    input                    wbt_dlock_issue,
+    output [       WBTS-1:0] wbt_dent_lock,
+    output [WBTS*DENT_W-1:0] wbt_dent
 );
+
+  // Shared include files hold more constants than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bslc_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // GENERATIONS
   // A tracker's generation steps when it is allocated, so a retry entry can
@@ -49,5 +63,56 @@ module bslc_sctl_wbt #(
   endgenerate
 
   assign wbt_match_s7 = wbt_match_q;
+
+  // VICTIM DATA ENTRIES
+  // Victim reads issue in commit order, so the entries are kept in a ring and
+  // each issue releases the oldest. A victim read holds a tracker credit from
+  // S0 on, so the ring never holds more than WBTS entries.
+  generate
+    if (BUILD == BSLC_BUILD_DECOUPLED) begin : g_dlock
+      localparam PTR_W = $clog2(WBTS);
+
+      reg [WBTS-1:0] wbt_dlock_valid_q;
+      reg [PTR_W-1:0] wbt_dlock_wr_q;
+      reg [PTR_W-1:0] wbt_dlock_rd_q;
+      reg [DENT_W-1:0] wbt_dlock_dent_q[0:WBTS-1];
+      wire wbt_dlock_pop = wbt_dlock_issue && wbt_dlock_valid_q[wbt_dlock_rd_q];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wbt_dlock_valid_q <= {WBTS{1'b0}};
+          wbt_dlock_wr_q    <= {PTR_W{1'b0}};
+          wbt_dlock_rd_q    <= {PTR_W{1'b0}};
+        end else begin
+          if (wbt_dlock_pop) begin
+            wbt_dlock_valid_q[wbt_dlock_rd_q] <= 1'b0;
+            wbt_dlock_rd_q <= wbt_dlock_rd_q + 1'b1;
+          end
+          if (wbt_dlock_set) begin
+            wbt_dlock_valid_q[wbt_dlock_wr_q] <= 1'b1;
+            wbt_dlock_wr_q <= wbt_dlock_wr_q + 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (wbt_dlock_set) begin
+          wbt_dlock_dent_q[wbt_dlock_wr_q] <= wbt_dlock_dent;
+        end
+      end
+
+      genvar d;
+      for (d = 0; d < WBTS; d = d + 1) begin : g_dent
+        assign wbt_dent[DENT_W*d+:DENT_W] = wbt_dlock_dent_q[d];
+      end
+      assign wbt_dent_lock = wbt_dlock_valid_q;
+    end else begin : g_no_dlock
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire wbt_unused = ^{wbt_dlock_set, wbt_dlock_dent, wbt_dlock_issue};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign wbt_dent_lock = {WBTS{1'b0}};
+      assign wbt_dent      = {(WBTS * DENT_W) {1'b0}};
+    end
+  endgenerate
 
 endmodule
