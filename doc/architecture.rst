@@ -662,6 +662,41 @@ candidate is drawn alike to within 1/256 and no divider is needed.
   candidates when one exists. The occupancy count is sampled at S6 and
   registered for S7, so it can be up to two commits stale.
 
+Data-entry draw
+~~~~~~~~~~~~~~~
+
+In the decoupled build the draw unit (``bslc_sctl_draw``) keeps four checked
+data entries ready for the S7 decision and offers one of them in every cycle.
+
+* After reset a pointer hands out entries 0, 1, 2 and so on until it wraps.
+  Such an entry has no owner, so it is offered with a sequential flag and
+  its miss commits without an evict pass. The reverse-pointer array is not
+  cleared after reset. Every entry therefore passes the pointer exactly once,
+  and its first commit writes its reverse pointer before any evict pass can
+  read it.
+* After the wrap a candidate is taken from the keyed generator, from the
+  bits above those that the S7 decision uses.
+* One candidate is checked per cycle, from registers into the ready slots.
+  It is compared with the data entries of the installing MSHRs, of the victim
+  reads that have not yet retired and of the busy relocation trackers, with
+  the entries that the op at S8 takes in the same cycle, and with the
+  entries already waiting. A held random candidate is dropped and the next
+  one is drawn. A sequential candidate is never dropped.
+* The waiting entries are compared in every cycle with what the op at S8
+  takes (its MSHR's entry, a victim's entry handed to a writeback tracker,
+  and the entries of a row capture). A match leaves its slot and is not
+  offered in that cycle.
+* An entry stays in its slot until the op that was offered it commits with
+  it at S8, so a retried or replayed miss loses nothing, and meanwhile it is
+  not offered to the op behind. Four slots let misses commit back to back.
+* When no checked entry is ready, the miss goes to the retry FIFO with the
+  holder NONE and replays at once.
+
+The data entries of victim reads are kept in control in commit order. Each
+committed victim read adds its entry, and each victim read that the data
+side retires releases the oldest, because victim reads retire in commit
+order.
+
 Rekey and relocation
 ~~~~~~~~~~~~~~~~~~~~
 

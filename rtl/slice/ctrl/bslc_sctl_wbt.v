@@ -14,10 +14,10 @@ module bslc_sctl_wbt #(
     output [  WBTS-1:0] wbt_match_s7,
     output [WBTS*2-1:0] wbt_gen,
 
-    // data entries of victim reads not yet issued, decoupled build
+    // data entries of victim reads not yet retired, decoupled build
     input                    wbt_dlock_set,
     input  [     DENT_W-1:0] wbt_dlock_dent,
-    input                    wbt_dlock_issue,
+    input                    wbt_dlock_issue,  // the data side retired a victim read
     output [       WBTS-1:0] wbt_dent_lock,
     output [WBTS*DENT_W-1:0] wbt_dent
 );
@@ -65,8 +65,8 @@ module bslc_sctl_wbt #(
   assign wbt_match_s7 = wbt_match_q;
 
   // VICTIM DATA ENTRIES
-  // Victim reads issue in commit order, so the entries are kept in a ring and
-  // each issue releases the oldest. A victim read holds a tracker credit from
+  // Victim reads retire in commit order, so the entries are kept in a ring and
+  // each retire releases the oldest. A victim read holds a tracker credit from
   // S0 on, so the ring never holds more than WBTS entries.
   generate
     if (BUILD == BSLC_BUILD_DECOUPLED) begin : g_dlock
