@@ -1,0 +1,4 @@
++incdir+rtl/include
++incdir+rtl/slice/ctrl
+rtl/slice/ctrl/bslc_sctl_dlock.v
+dv/unit/sctl/tb_sctl_dlock.sv
