@@ -2,7 +2,7 @@ MACRO_MODELS = $(sort $(wildcard syn/macros/*.v))
 
 include tools/flow.mk
 
-BUILDS      ?= skewed
+BUILDS      ?= skewed decoupled
 TOP         ?= bslc_top
 BUILD_DIR   ?= build
 TEST_LIST   ?= dv/tests.list

@@ -762,14 +762,16 @@ module bslc_sdat #(
       wire no_swap_arm = swap_arm;
       wire [SWAP_W-1:0] no_swap_arm_idx = swap_arm_idx;
       wire no_swap_dest_write = dest_write;
+      wire [13:0] no_swap_loc2 = sctl_dop_loc2;
+      wire [SWAP_W-1:0] no_swap_idx = s3_swap_idx;
+      wire [SWAPS-1:0] no_swap_busy = swap_busy;
+      wire no_swap_head_merge = head_merge;
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign hd_dest             = 1'b0;
       assign hd_dest_open        = 1'b0;
       assign hd_dest_idx         = {SWAP_W{1'b0}};
-      assign head_merge          = 1'b0;
       assign swap_merge_bad      = 1'b0;
-      assign swap_busy           = {SWAPS{1'b0}};
       assign dest_valid          = 1'b0;
       assign dest_loc            = 14'd0;
       assign dest_col0           = 288'd0;
