@@ -689,6 +689,8 @@ data entries ready for the S7 decision and offers one of them in every cycle.
 * An entry stays in its slot until the op that was offered it commits with
   it at S8, so a retried or replayed miss loses nothing, and meanwhile it is
   not offered to the op behind. Four slots let misses commit back to back.
+* Sequential entries are offered ahead of random ones, so every sequential
+  entry has been offered before the first random one.
 * When no checked entry is ready, the miss goes to the retry FIFO with the
   holder NONE and replays at once.
 

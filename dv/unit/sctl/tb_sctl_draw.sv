@@ -282,7 +282,7 @@ module tb_sctl_draw_harness #(
       seq_offered[draw_dent_s7]++;
     end else if (!random_seen) begin
       random_seen = 1'b1;
-      if (seq_seen < ENTRIES - READY)
+      if (seq_seen != ENTRIES)
         fail($sformatf("random draw after only %0d sequential entries", seq_seen));
     end
     recent.push_back(draw_dent_s7);

@@ -156,9 +156,11 @@ module bslc_sctl_draw #(
 
   // OFFER
   // The slot offered last cycle belongs to the op at S8 until that op has
-  // committed or left, so it is not offered again in this cycle.
+  // committed or left, so it is not offered again in this cycle. Sequential
+  // entries go first, so that none is left waiting once random draws begin.
   reg [ READY-1:0] slot_kill_c;
   reg [ READY-1:0] slot_offer_c;
+  reg [ READY-1:0] slot_pick_c;
   reg              draw_offer_any_c;
   reg [SLOT_W-1:0] draw_offer_c;
   always @* begin
@@ -169,12 +171,12 @@ module bslc_sctl_draw #(
       slot_offer_c[i] = slot_valid_q[i] && !slot_kill_c[i] &&
           !(draw_shown_valid_q && (draw_shown_q == i[SLOT_W-1:0]));
     end
-    draw_offer_any_c = 1'b0;
-    draw_offer_c     = {SLOT_W{1'b0}};
+    slot_pick_c = (|(slot_offer_c & slot_seq_q)) ? (slot_offer_c & slot_seq_q) : slot_offer_c;
+    draw_offer_any_c = |slot_offer_c;
+    draw_offer_c = {SLOT_W{1'b0}};
     for (i = READY - 1; i >= 0; i = i - 1) begin
-      if (slot_offer_c[i]) begin
-        draw_offer_any_c = 1'b1;
-        draw_offer_c     = i[SLOT_W-1:0];
+      if (slot_pick_c[i]) begin
+        draw_offer_c = i[SLOT_W-1:0];
       end
     end
   end
