@@ -3,11 +3,38 @@ package bslc_tb_pkg;
   // GEOMETRY
   localparam int PORTS = 4;
   localparam int SLICES = 4;
-  localparam int BANKS = 16;
+  localparam int BANKS = 16;            // data entries per slice are BANKS * ROWS in both builds
+  localparam int DEC_SKEWS = 2;
+  localparam int DEC_WAYS = 12;
+  localparam int DEC_BANKS = DEC_SKEWS * DEC_WAYS;
   localparam int LINE_BYTES = 64;
   localparam int BEAT_BYTES = 32;
   localparam int ROW_FIELD_W = 10;
   localparam int COL_CHECK_LSB = 256;
+
+  // TAG AND REVERSE-POINTER WORDS
+  // Tag words are held at the decoupled width in both builds. The skewed
+  // word leaves bits 59 to 46 zero.
+  localparam int TE_TAG_LSB = 0;
+  localparam int TE_PART_LSB = 32;
+  localparam int TE_EPOCH_BIT = 36;
+  localparam int TE_DIRTY_BIT = 37;
+  localparam int TE_VALID_BIT = 38;
+  localparam int TE_FPTR_LSB = 39;
+  localparam int TE_FPTR_W = 14;
+  localparam int TE_WORD_SKEW_W = 46;
+  localparam int TE_WORD_DEC_W = 60;
+  localparam int RP_WAY_LSB = 0;
+  localparam int RP_ROW_LSB = 4;
+  localparam int RP_SKEW_BIT = 14;
+  localparam int RP_VALID_BIT = 15;
+  localparam int RP_WORD_W = 22;
+
+  typedef bit [TE_WORD_DEC_W-1:0] tag_word_t;
+  typedef bit [RP_WORD_W-1:0] rp_word_t;
+
+  // The testbench top sets this once at time zero from its BUILD parameter.
+  bit dec_build;
 
   localparam bit [1:0] FIXED = 2'd0;
   localparam bit [1:0] INCR = 2'd1;
@@ -96,8 +123,15 @@ package bslc_tb_pkg;
     return {idf_lane(key, 2, tag), idf_lane(key, 1, tag), idf_lane(key, 0, tag)};
   endfunction
 
+  // Bank b of the decoupled build is way b % 12 of skew b / 12, and skew s
+  // takes row field s of lane 0, which is field s of the skewed concatenation.
   function automatic int idf_row(bit [127:0] key, bit [31:0] tag, int bank, int rows);
     bit [191:0] c;
+    bit [63:0] o;
+    if (dec_build) begin
+      o = idf_lane(key, 0, tag);
+      return int'(o[ROW_FIELD_W*(bank/DEC_WAYS)+:ROW_FIELD_W]) & (rows - 1);
+    end
     c = idf_concat(key, tag);
     return int'(c[ROW_FIELD_W*bank+:ROW_FIELD_W]) & (rows - 1);
   endfunction

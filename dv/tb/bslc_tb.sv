@@ -1,12 +1,19 @@
+// The file list of a build defines BSLC_TB_BUILD, so the same tops serve both.
+`ifndef BSLC_TB_BUILD
+`define BSLC_TB_BUILD 0
+`endif
+
 module bslc_tb #(
     parameter int ROWS  = 1024,
     parameter int MSHRS = 64,
-    parameter int WBTS  = 64
+    parameter int WBTS  = 64,
+    parameter int BUILD = `BSLC_TB_BUILD
 );
   import bslc_tb_pkg::*;
 
   localparam int ROW_W = $clog2(ROWS);
   localparam int DATA_DEPTH = BANKS * ROWS;
+  localparam int TAG_BANKS = BUILD == 1 ? DEC_BANKS : BANKS;
 
   // CLOCK AND RESET
   logic clk;
@@ -126,7 +133,7 @@ module bslc_tb #(
   end
 
   bslc_top #(
-      .BUILD(0),
+      .BUILD(BUILD),
       .ROWS (ROWS),
       .MSHRS(MSHRS),
       .WBTS (WBTS)
@@ -364,7 +371,7 @@ module bslc_tb #(
   // cannot take a variable generate index.
   typedef struct {
     int slice;
-    int array;          // 0 tag, 1 data beat 0, 2 data beat 1
+    int array;          // 0 tag, 1 data beat 0, 2 data beat 1, 3 reverse pointer
     int index;
     bit [287:0] orig;
     bit [287:0] mask;
@@ -373,11 +380,12 @@ module bslc_tb #(
   // loop bounds in variables keep Verilator from unrolling the array walks
   int loop_rows = ROWS;
   int loop_depth = DATA_DEPTH;
-  int loop_banks = BANKS;
+  int loop_banks = TAG_BANKS;
   int loop_slices = SLICES;
 
-  bit [45:0] tag_img [SLICES][BANKS][ROWS];
+  tag_word_t tag_img [SLICES][TAG_BANKS][ROWS];
   bit [287:0] col_img [SLICES][2][DATA_DEPTH];
+  rp_word_t rp_img [SLICES][DATA_DEPTH];   // decoupled build only
   event snap_ev;
   event poke_ev;
   event scramble_ev;
@@ -395,26 +403,27 @@ module bslc_tb #(
     longint unsigned t;
     int bank;
     int row;
-    bit [45:0] word;
+    tag_word_t word;
   } tag_event_t;
   int watch_slice = -1;
   int watch_rows [2];
-  logic [45:0] watch_last [BANKS][2];
+  logic [TE_WORD_DEC_W-1:0] watch_last [TAG_BANKS][2];
   tag_event_t tag_events [$];
 
   genvar gs;
   genvar gb;
   for (gs = 0; gs < SLICES; gs = gs + 1) begin : g_bd
-    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
+    for (gb = 0; gb < TAG_BANKS; gb = gb + 1) begin : g_bank
       always @(snap_ev) begin
         for (int r = 0; r < loop_rows; r++)
-          tag_img[gs][gb][r] = u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[r];
+          tag_img[gs][gb][r] = tag_word_t'(u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[r]);
       end
       always @(poke_ev) begin
         if (poke_slice == gs && poke_array == 0 && poke_index / ROWS == gb) begin
           poke_orig = 288'(u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[poke_index%ROWS]);
           u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[poke_index%ROWS] =
-              poke_set ? poke_value[45:0] : poke_orig[45:0] ^ poke_mask[45:0];
+              poke_set ? poke_value[TE_WORD_DEC_W-1:0] : poke_orig[TE_WORD_DEC_W-1:0] ^
+                                                          poke_mask[TE_WORD_DEC_W-1:0];
         end
       end
       always @(scramble_ev) begin
@@ -424,9 +433,9 @@ module bslc_tb #(
       always @(posedge clk) begin
         if (watch_slice == gs) begin
           foreach (watch_rows[i]) begin
-            bit [45:0] word;
+            tag_word_t word;
             tag_event_t e;
-            word = u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[watch_rows[i]];
+            word = tag_word_t'(u_dut.g_slice[gs].u_slice.u_sctl.g_bank[gb].u_tag_ram.mem[watch_rows[i]]);
             if (watch_last[gb][i] !== word) begin
               e.t = cycle;
               e.bank = gb;
@@ -461,6 +470,26 @@ module bslc_tb #(
         u_dut.g_slice[gs].u_slice.u_sdat.u_data_ram1.mem[d] = {9{$urandom}};
       end
     end
+
+    // reverse pointers exist only in the decoupled build
+    if (BUILD == 1) begin : g_rptr
+      always @(snap_ev) begin
+        for (int d = 0; d < loop_depth; d++)
+          rp_img[gs][d] = rp_word_t'(u_dut.g_slice[gs].u_slice.u_sctl.u_rptr_ram.mem[d]);
+      end
+      always @(poke_ev) begin
+        if (poke_slice == gs && poke_array == 3) begin
+          poke_orig = 288'(u_dut.g_slice[gs].u_slice.u_sctl.u_rptr_ram.mem[poke_index]);
+          u_dut.g_slice[gs].u_slice.u_sctl.u_rptr_ram.mem[poke_index] =
+              poke_set ? poke_value[RP_WORD_W-1:0] : poke_orig[RP_WORD_W-1:0] ^
+                                                     poke_mask[RP_WORD_W-1:0];
+        end
+      end
+      always @(scramble_ev) begin
+        for (int d = 0; d < loop_depth; d++)
+          u_dut.g_slice[gs].u_slice.u_sctl.u_rptr_ram.mem[d] = $urandom;
+      end
+    end
   end
 
   task automatic snapshot();
@@ -488,7 +517,7 @@ module bslc_tb #(
   endtask
 
   // write a whole tag word, not recorded as a flip
-  task automatic write_tag(int slice, int bank, int row, bit [45:0] word);
+  task automatic write_tag(int slice, int bank, int row, tag_word_t word);
     @(negedge clk);
     poke_slice = slice;
     poke_array = 0;
@@ -505,7 +534,7 @@ module bslc_tb #(
     @(negedge clk);
     watch_rows[0] = row_a;
     watch_rows[1] = row_b;
-    for (int b = 0; b < BANKS; b++)
+    for (int b = 0; b < TAG_BANKS; b++)
       for (int i = 0; i < 2; i++) watch_last[b][i] = 'x;
     tag_events.delete();
     watch_slice = slice;
@@ -531,7 +560,25 @@ module bslc_tb #(
     bit dirty;
     bit epoch;
     bit [3:0] part;
+    int dent;           // data entry
   } where_t;
+
+  // data entry of a tag entry: {bank, row} skewed, the forward pointer decoupled
+  function automatic int dent_of(int bank, int row, bit [287:0] word);
+    if (BUILD == 1) return int'(word[TE_FPTR_LSB+:TE_FPTR_W]);
+    return bank * ROWS + row;
+  endfunction
+
+  // reverse pointer that names a tag location
+  function automatic rp_word_t rp_of(int bank, int row);
+    rp_word_t rp;
+    rp = 0;
+    rp[RP_VALID_BIT] = 1'b1;
+    rp[RP_SKEW_BIT] = 1'(bank / DEC_WAYS);
+    rp[RP_ROW_LSB+:ROW_FIELD_W] = ROW_FIELD_W'(row);
+    rp[RP_WAY_LSB+:4] = 4'(bank % DEC_WAYS);
+    return rp;
+  endfunction
 
   function automatic where_t find_line(la_t la);
     where_t w;
@@ -553,6 +600,7 @@ module bslc_tb #(
           w.dirty = word[37];
           w.epoch = word[36];
           w.part = word[35:32];
+          w.dent = dent_of(b, r, word);
         end
       end
     end
@@ -610,7 +658,7 @@ module bslc_tb #(
     walk_dirty = 0;
     foreach (owned[p]) owned[p] = 0;
     for (int s = 0; s < SLICES; s++) begin
-      for (int b = 0; b < BANKS; b++) begin
+      for (int b = 0; b < loop_banks; b++) begin
         for (int r = 0; r < loop_rows; r++) begin
           la_t la;
           bit [31:0] tag;
@@ -643,7 +691,8 @@ module bslc_tb #(
           if (no_alloc.exists(la))
             fail($sformatf("walk: line %09x resident after non-allocating accesses only", la));
           if (lost.exists(la)) continue;
-          d = b * ROWS + r;
+          d = dent_of(b, r, word);
+          if (d >= DATA_DEPTH) continue;   // reported by the bijection walk
           data_ok = 1;
           for (int c = 0; c < 2; c++) begin
             beat[c] = col_img[s][c][d];
@@ -688,6 +737,8 @@ module bslc_tb #(
       $display("[%0d] walk: %0d valid lines, %0d dirty, epoch %0d", cycle, walk_valid, walk_dirty,
                cur_slot);
 
+    if (BUILD == 1) bijection_walk();
+
     // occupancy counters against the lines they count
     if (check_occupancy) begin
       for (int p = 0; p < 16; p++) begin
@@ -698,6 +749,74 @@ module bslc_tb #(
                          v[16:0], owned[p], p));
       end
     end
+  endtask
+
+  // BIJECTION WALK
+  // Decoupled build, on the snapshot of the residency walk. Every valid tag
+  // entry points at a data entry of its slice that no other valid tag entry
+  // points at, and whose reverse pointer is valid and names the tag entry.
+  // A valid reverse pointer that no valid tag entry points back at is left
+  // behind by an invalidation, or by a reset, since the array is not cleared,
+  // and its entry is reclaimed when drawn. Such entries are only counted,
+  // unless a test knows that nothing can have left one.
+  int walk_stale;
+  int walk_unread;
+  bit stale_allowed = 1;
+
+  task automatic bijection_walk();
+    walk_stale = 0;
+    walk_unread = 0;
+    for (int s = 0; s < SLICES; s++) begin
+      int user [int];
+      for (int b = 0; b < loop_banks; b++) begin
+        for (int r = 0; r < loop_rows; r++) begin
+          bit [287:0] word;
+          bit [287:0] rp;
+          int d;
+          word = 288'(tag_img[s][b][r]);
+          if (!undo_flips(s, 0, b * ROWS + r, word)) begin
+            walk_unread++;
+            continue;
+          end
+          if (!word[TE_VALID_BIT]) continue;
+          d = dent_of(b, r, word);
+          if (d >= DATA_DEPTH) begin
+            fail($sformatf("bijection: slice %0d bank %0d row %0d points at data entry %0d of %0d",
+                           s, b, r, d, DATA_DEPTH));
+            continue;
+          end
+          if (user.exists(d)) begin
+            fail($sformatf("bijection: slice %0d data entry %0d is pointed at by bank %0d row %0d and bank %0d row %0d",
+                           s, d, user[d] / ROWS, user[d] % ROWS, b, r));
+            continue;
+          end
+          user[d] = b * ROWS + r;
+          rp = 288'(rp_img[s][d]);
+          if (!undo_flips(s, 3, d, rp)) begin
+            walk_unread++;
+            continue;
+          end
+          if (!rp[RP_VALID_BIT])
+            fail($sformatf("bijection: slice %0d bank %0d row %0d points at data entry %0d, whose reverse pointer is invalid",
+                           s, b, r, d));
+          else if (rp[RP_WORD_W-1:0] != rp_of(b, r))
+            fail($sformatf("bijection: slice %0d bank %0d row %0d points at data entry %0d, whose reverse pointer names skew %0d row %0d way %0d",
+                           s, b, r, d, rp[RP_SKEW_BIT], rp[RP_ROW_LSB+:ROW_FIELD_W],
+                           rp[RP_WAY_LSB+:4]));
+        end
+      end
+      for (int d = 0; d < loop_depth; d++) begin
+        bit [287:0] rp;
+        rp = 288'(rp_img[s][d]);
+        if (!undo_flips(s, 3, d, rp) || !rp[RP_VALID_BIT]) continue;
+        if (!user.exists(d)) walk_stale++;
+      end
+    end
+    $display("[%0d] bijection: %0d stale reverse pointers, %0d words with a double flip left out",
+             cycle, walk_stale, walk_unread);
+    if (!stale_allowed && walk_stale != 0)
+      fail($sformatf("bijection: %0d valid reverse pointers with no valid tag entry pointing back",
+                     walk_stale));
   endtask
 
   // COMPLETION BOUND OF THE SPECIFICATION, WITH Q = 16 AND L = 1,000
@@ -995,7 +1114,7 @@ module bslc_tb #(
     snapshot();
     left = 0;
     for (int s = 0; s < SLICES; s++)
-      for (int b = 0; b < BANKS; b++)
+      for (int b = 0; b < loop_banks; b++)
         for (int r = 0; r < loop_rows; r++) begin
           bit [287:0] word;
           word = 288'(tag_img[s][b][r]);
@@ -1013,6 +1132,7 @@ module bslc_tb #(
 
   initial begin
     int value;
+    dec_build = BUILD == 1;
     // a real falling edge, so that flops with an asynchronous reset see it even
     // when the simulator starts them from random values
     rst_n = 1'b1;
@@ -1030,6 +1150,11 @@ module bslc_tb #(
 
 endmodule
 
-module bslc_tb_rows64;
-  bslc_tb #(.ROWS(64)) u_tb ();
+module bslc_tb_rows64 #(
+    parameter int BUILD = `BSLC_TB_BUILD
+);
+  bslc_tb #(
+      .ROWS (64),
+      .BUILD(BUILD)
+  ) u_tb ();
 endmodule

@@ -7,6 +7,15 @@ function automatic la_t rand_la(int slice = -1);
   return la;
 endfunction
 
+// figure names carry the build, so both builds can report in one run
+function automatic string fig_name(string base);
+  return BUILD == 1 ? {base, "_dec"} : base;
+endfunction
+
+function automatic string build_name();
+  return BUILD == 1 ? "decoupled build" : "skewed build";
+endfunction
+
 function automatic la_t pt_la();
   la_t la;
   la = rand_la();
@@ -219,12 +228,23 @@ task automatic t_idf_vectors();
                      tag, idf_lane(key, lane[1:0], tag), block));
     end
     c = idf_concat(key, tag);
-    for (int b = 0; b < loop_banks; b++)
-      if (32'(c[10*b+:10]) != rows[b] || idf_row(key, tag, b, 1024) != int'(rows[b])) begin
+    for (int b = 0; b < BANKS; b++)
+      if (32'(c[10*b+:10]) != rows[b]) begin
         bad++;
         fail($sformatf("IDF key %032x tag %08x bank %0d: model row %0d, vector %0d", key, tag, b,
                        c[10*b+:10], rows[b]));
       end
+    // row of every bank in both builds, skew s of the decoupled build taking field s
+    for (int m = 0; m < 2; m++) begin
+      dec_build = m[0];
+      for (int b = 0; b < (m ? DEC_BANKS : BANKS); b++)
+        if (idf_row(key, tag, b, 1024) != int'(rows[m ? b / DEC_WAYS : b])) begin
+          bad++;
+          fail($sformatf("IDF key %032x tag %08x build %0d bank %0d: model row %0d, vector %0d",
+                         key, tag, m, b, idf_row(key, tag, b, 1024), rows[m ? b / DEC_WAYS : b]));
+        end
+    end
+    dec_build = BUILD == 1;
   end
   $fclose(fd);
   // worked example of the specification
@@ -244,14 +264,20 @@ task automatic t_idf_vectors();
         idf_lane(key, 1, 32'h8765_4321) != 64'h09ACBF52_89F184D5 ||
         idf_lane(key, 2, 32'h8765_4321) != 64'h559044ED_68930B44)
       fail("worked example lanes differ");
-    for (int b = 0; b < loop_banks; b++) begin
-      if (idf_row(key, 32'h8765_4321, b, 1024) != exp1024[b])
-        fail($sformatf("worked example bank %0d row %0d, expected %0d", b,
-                       idf_row(key, 32'h8765_4321, b, 1024), exp1024[b]));
-      if (idf_row(key, 32'h8765_4321, b, 128) != exp128[b])
-        fail($sformatf("worked example bank %0d row %0d at 128 rows, expected %0d", b,
-                       idf_row(key, 32'h8765_4321, b, 128), exp128[b]));
+    for (int m = 0; m < 2; m++) begin
+      dec_build = m[0];
+      for (int b = 0; b < (m ? DEC_BANKS : BANKS); b++) begin
+        int f;
+        f = m ? b / DEC_WAYS : b;
+        if (idf_row(key, 32'h8765_4321, b, 1024) != exp1024[f])
+          fail($sformatf("worked example build %0d bank %0d row %0d, expected %0d", m, b,
+                         idf_row(key, 32'h8765_4321, b, 1024), exp1024[f]));
+        if (idf_row(key, 32'h8765_4321, b, 128) != exp128[f])
+          fail($sformatf("worked example build %0d bank %0d row %0d at 128 rows, expected %0d", m,
+                         b, idf_row(key, 32'h8765_4321, b, 128), exp128[f]));
+      end
     end
+    dec_build = BUILD == 1;
     if (idf_f(0, 0) != 32'hCCCCCCCC) fail("F(0, 0) differs");
     if (idf_lane(0, 0, 0) != 64'h5E982076_8853EB39) fail("zero-key lane 0 of tag 0 differs");
   end
@@ -890,10 +916,10 @@ task automatic t_ecc();
   wait_idle();
   locate(x, w);
   clear_ecc_log();
-  flip_bits(slice_of(x), 1, w.bank * ROWS + w.row, 288'(1) << 70);
+  flip_bits(slice_of(x), 1, w.dent, 288'(1) << 70);
   void'(rd(2, 2, pa_of(x), 1));
   wait_idle();
-  expect_ecc("data single", 1, 0, 0, 1, slice_of(x), 15'(w.bank * ROWS + w.row), 1, x);
+  expect_ecc("data single", 1, 0, 0, 1, slice_of(x), 15'(w.dent), 1, x);
   expect_irq_bit(IRQ_ECC_CORR, "data single");
 
   // data, uncorrectable, clean line: refetched
@@ -902,13 +928,13 @@ task automatic t_ecc();
   wait_idle();
   locate(x, w);
   clear_ecc_log();
-  flip_bits(slice_of(x), 2, w.bank * ROWS + w.row, (288'(1) << 130) | (288'(1) << 150));
+  flip_bits(slice_of(x), 2, w.dent, (288'(1) << 130) | (288'(1) << 150));
   expect_resp(rd(3, 3, pa_of(x), 1), OKAY);
   wait_idle();
   found = 0;
   foreach (dn_log[i]) if (!dn_log[i].write && dn_log[i].id == MID_REFETCH && dn_log[i].addr[39:6] == x) found = 1;
   if (!found) fail("no refetch with ID 0x40 after an uncorrectable error in a clean line");
-  expect_ecc("data double clean", 0, 1, 1, 1, slice_of(x), 15'((1 << 14) | (w.bank * ROWS + w.row)), 1, x);
+  expect_ecc("data double clean", 0, 1, 1, 1, slice_of(x), 15'((1 << 14) | w.dent), 1, x);
   expect_irq_bit(IRQ_ECC_CORR, "data double clean");
 
   // data, uncorrectable, dirty line: SLVERR, then a full-line write clears it
@@ -917,10 +943,10 @@ task automatic t_ecc();
   wait_idle();
   locate(x, w);
   clear_ecc_log();
-  flip_bits(slice_of(x), 1, w.bank * ROWS + w.row, (288'(1) << 3) | (288'(1) << 9));
+  flip_bits(slice_of(x), 1, w.dent, (288'(1) << 3) | (288'(1) << 9));
   expect_resp(rd(1, 4, pa_of(x), 1), SLVERR);
   wait_idle();
-  expect_ecc("data double dirty", 0, 1, 1, 1, slice_of(x), 15'(w.bank * ROWS + w.row), 1, x);
+  expect_ecc("data double dirty", 0, 1, 1, 1, slice_of(x), 15'(w.dent), 1, x);
   expect_irq_bit(IRQ_ECC_UNCORR, "data double dirty");
   expect_resp(wr(2, 4, pa_of(x), 1), OKAY);
   wait_idle();
@@ -958,7 +984,7 @@ task automatic t_ecc();
   wait_idle();
   locate(x, w);
   clear_ecc_log();
-  flip_bits(slice_of(x), 2, w.bank * ROWS + w.row, (288'(1) << 200) | (288'(1) << 201));
+  flip_bits(slice_of(x), 2, w.dent, (288'(1) << 200) | (288'(1) << 201));
   evict(x);
   wait_idle();
   lost[x] = 1;
@@ -982,8 +1008,8 @@ task automatic t_ecc();
     locate(x, w);
     locate(y, wy);
     clear_ecc_log();
-    flip_bits(slice_of(x), 1, w.bank * ROWS + w.row, 288'(1) << 77);
-    flip_bits(slice_of(y), 1, wy.bank * ROWS + wy.row, 288'(1) << 99);
+    flip_bits(slice_of(x), 1, w.dent, 288'(1) << 77);
+    flip_bits(slice_of(y), 1, wy.dent, 288'(1) << 99);
     void'(rd(2, 9, pa_of(x), 1));
     wait_idle();
     void'(rd(3, 9, pa_of(y), 1));
@@ -1005,7 +1031,7 @@ task automatic t_ecc();
   wait_idle();
   locate(x, w);
   clear_ecc_log();
-  flip_bits(slice_of(x), 1, w.bank * ROWS + w.row, (288'(1) << 64) | (288'(1) << 66));
+  flip_bits(slice_of(x), 1, w.dent, (288'(1) << 64) | (288'(1) << 66));
   expect_resp(rd(3, 7, pa_of(x), 1), OKAY);
   expect_resp(wr(3, 7, pa_of(x), 1), OKAY);
   expect_resp(wr(3, 7, pa_of(x) + 4, 3, 3, INCR, CACHE_WBACK, 0, 1), OKAY);
@@ -1019,7 +1045,7 @@ task automatic t_regs();
   bit [31:0] v;
   bit err;
   bit [31:0] build;
-  build = {8'd32, 8'(WBTS), 8'(MSHRS), 4'($clog2(ROWS)), 4'd0};
+  build = {8'd32, 8'(WBTS), 8'(MSHRS), 4'($clog2(ROWS)), 3'd0, 1'(BUILD)};
   rst_n = 1'b0;
   keys_taken.delete();
   u_key.offer.delete();
@@ -1557,8 +1583,8 @@ task automatic t_lat_rd_hit();
     sum += int'(txn[s].t_data - txn[s].t_addr);
     if (int'(txn[s].t_data - txn[s].t_addr) > worst) worst = int'(txn[s].t_data - txn[s].t_addr);
   end
-  $display("FIGURE lat_rd_hit %0d cycles target 24 (worst of %0d single-line hits, mean %0d.%0d, ROWS %0d, AR to first R beat)",
-           worst, l.size(), sum / l.size(), (10 * sum / l.size()) % 10, ROWS);
+  $display("FIGURE %s %0d cycles target 24 (%s, worst of %0d single-line hits, mean %0d.%0d, ROWS %0d, AR to first R beat)",
+           fig_name("lat_rd_hit"), worst, build_name(), l.size(), sum / l.size(), (10 * sum / l.size()) % 10, ROWS);
   if (worst > 24) fail($sformatf("unloaded read-hit latency %0d cycles, target 24", worst));
   finish_test("lat_rd_hit");
 endtask
@@ -1592,8 +1618,8 @@ task automatic t_perf_rd_hit();
   beats1 = 0;
   for (int p = 0; p < PORTS; p++) beats1 += r_beats[p];
   bytes = 32.0 * real'(beats1 - beats0) / real'(cycle - t0);
-  $display("FIGURE perf_rd_hit %0.1f bytes/cycle target 115.2 (four ports, 16 single-line reads outstanding each, uniform over %0d resident lines, %0d-cycle window)",
-           bytes, ws.size(), cycle - t0);
+  $display("FIGURE %s %0.1f bytes/cycle target 115.2 (%s, four ports, 16 single-line reads outstanding each, uniform over %0d resident lines, %0d-cycle window)",
+           fig_name("perf_rd_hit"), bytes, build_name(), ws.size(), cycle - t0);
   if (bytes < 115.2) fail($sformatf("read-hit throughput %0.1f bytes/cycle, target 115.2", bytes));
   finish_test("perf_rd_hit");
 endtask
@@ -1635,8 +1661,8 @@ task automatic t_perf_stream();
     $display("perf_stream: master %0d R busy %0.1f%%", m, pct);
     if (pct < worst) worst = pct;
   end
-  $display("FIGURE perf_stream %0.1f %% target 85 (least busy downstream R channel, INCR bursts of 4 lines, cache pre-dirtied, rekeying off, read latency %0d, write latency %0d, %0d writebacks in a %0d-cycle window)",
-           worst, dn_rd_lat[0], dn_wr_lat[0], dn_writes() - aw0, cycle - t0);
+  $display("FIGURE %s %0.1f %% target 85 (%s, least busy downstream R channel, INCR bursts of 4 lines, cache pre-dirtied, rekeying off, read latency %0d, write latency %0d, %0d writebacks in a %0d-cycle window)",
+           fig_name("perf_stream"), worst, build_name(), dn_rd_lat[0], dn_wr_lat[0], dn_writes() - aw0, cycle - t0);
   if (dn_writes() == aw0) fail("no dirty writeback during the streaming window");
   if (worst < 85.0) fail($sformatf("downstream R busy %0.1f%%, target 85%%", worst));
   finish_test("perf_stream");

@@ -28,7 +28,7 @@ endfunction
 // before the first key
 function automatic void reg_map_build();
   bit [31:0] build;
-  build = {8'd32, 8'(WBTS), 8'(MSHRS), 4'($clog2(ROWS)), 3'd0, 1'b0};
+  build = {8'd32, 8'(WBTS), 8'(MSHRS), 4'($clog2(ROWS)), 3'd0, 1'(BUILD)};
   reg_map.delete();
   reg_add(REG_ID, "ID", ACC_RO, 32'h42534C43, 32'hFFFF_FFFF);
   reg_add(REG_BUILD, "BUILD", ACC_RO, build, 32'hFFFF_FFF1);
@@ -382,7 +382,7 @@ function automatic bit [14:0] tag_loc(where_t w);
 endfunction
 
 function automatic bit [14:0] data_loc(where_t w, int beat);
-  return {1'(beat), 14'(entry_of(w))};
+  return {1'(beat), 14'(w.dent)};
 endfunction
 
 task automatic ecc_clear_all();
@@ -403,7 +403,7 @@ endtask
 // lines of one slice never overlap in their data entries, so the tests may
 // flip words of different lines at once
 task automatic flip_data(la_t la, where_t w, int beat, bit [287:0] mask);
-  flip_bits(slice_of(la), 1 + beat, entry_of(w), mask);
+  flip_bits(slice_of(la), 1 + beat, w.dent, mask);
 endtask
 
 task automatic flip_tag(la_t la, where_t w, bit [287:0] mask);

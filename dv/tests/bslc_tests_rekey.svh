@@ -51,10 +51,10 @@ task automatic rk_disjoint_hot(int slice, int count);
     bit ok;
     la = rand_la(slice);
     ok = 1;
-    for (int b = 0; b < BANKS; b++)
+    for (int b = 0; b < loop_banks; b++)
       if (used.exists(b * ROWS + lookup_row(tag_of(la), b, 0, ROWS))) ok = 0;
     if (!ok) continue;
-    for (int b = 0; b < BANKS; b++) used[b * ROWS + lookup_row(tag_of(la), b, 0, ROWS)] = 1;
+    for (int b = 0; b < loop_banks; b++) used[b * ROWS + lookup_row(tag_of(la), b, 0, ROWS)] = 1;
     rk_hot[slice].push_back(la);
   end
 endtask
@@ -192,7 +192,7 @@ typedef struct {
 
 function automatic void rk_row_lines(int slice, int row, output rk_entry_t lines[$]);
   lines.delete();
-  for (int b = 0; b < BANKS; b++) begin
+  for (int b = 0; b < loop_banks; b++) begin
     bit [287:0] word;
     rk_entry_t e;
     word = 288'(tag_img[slice][b][row]);
@@ -210,7 +210,7 @@ function automatic int rk_copies(la_t la);
   int s;
   n = 0;
   s = slice_of(la);
-  for (int b = 0; b < BANKS; b++)
+  for (int b = 0; b < loop_banks; b++)
     for (int r = 0; r < ROWS; r++)
       if (tag_img[s][b][r][38] && tag_img[s][b][r][31:0] == tag_of(la)) n++;
   return n;
@@ -234,9 +234,9 @@ function automatic int rk_dn_reads_of(la_t la, int start);
 endfunction
 
 // a word of an invalid tag entry as the block wrote it, from the last snapshot
-function automatic bit [45:0] rk_invalid_word();
+function automatic tag_word_t rk_invalid_word();
   for (int m = 0; m < SLICES; m++)
-    for (int b = 0; b < BANKS; b++)
+    for (int b = 0; b < loop_banks; b++)
       for (int r = 0; r < ROWS; r++)
         if (!tag_img[m][b][r][38]) return tag_img[m][b][r];
   return '0;
@@ -559,7 +559,7 @@ endtask
 
 function automatic void rk_slice_lines(int slice, output la_t lines[$], input bit dirty_only);
   lines.delete();
-  for (int b = 0; b < BANKS; b++)
+  for (int b = 0; b < loop_banks; b++)
     for (int r = 0; r < ROWS; r++)
       if (tag_img[slice][b][r][38] && (!dirty_only || tag_img[slice][b][r][37]))
         lines.push_back(la_of(slice, tag_img[slice][b][r][31:0]));
@@ -695,7 +695,7 @@ task automatic rk_motion_writes(string name, bit after_pass);
     snapshot();
     p = reloc_ptr[slice];
     rk_row_lines(slice, p, lines);
-    for (int b = 0; b < BANKS; b++)
+    for (int b = 0; b < loop_banks; b++)
       for (int r = p + 4; r < ROWS; r++)
         if (tag_img[slice][b][r][38] && tag_img[slice][b][r][36] == cur_slot && flood.size() < 64)
           flood.push_back(la_of(slice, tag_img[slice][b][r][31:0]));
@@ -822,7 +822,7 @@ task automatic rk_capture_race(string name, int min_offset, int max_offset, bit 
         e.la = rand_la(slice);
         e.dirty = lines.size() % 2;
         hit_row = 0;
-        for (int b = 0; b < BANKS; b++)
+        for (int b = 0; b < loop_banks; b++)
           if (idf_row(slot_key[cur_slot], tag_of(e.la), b, ROWS) == p) begin
             hit_row = 1;
             e.bank = b;
@@ -851,7 +851,7 @@ task automatic rk_capture_race(string name, int min_offset, int max_offset, bit 
     wait_reloc_quiet();
     snapshot();
     trials++;
-    for (int b = 0; b < BANKS; b++)
+    for (int b = 0; b < loop_banks; b++)
       for (int r = 0; r < reloc_ptr[slice]; r++)
         if (tag_img[slice][b][r][38] && tag_img[slice][b][r][36] == cur_slot &&
             !left_seen.exists(b * ROWS + r)) begin
@@ -900,7 +900,7 @@ task automatic t_rekey_ce2();
   int slice;
   int trapped;
   int conclusive;
-  bit [45:0] empty;
+  tag_word_t empty;
   slice = 3;
   start_block();
   check_occupancy = 0;
@@ -926,7 +926,7 @@ task automatic t_rekey_ce2();
       bit ok;
       tag = tag_of(lines[i].la);
       ok = 1;
-      for (int b = 0; b < BANKS; b++)
+      for (int b = 0; b < loop_banks; b++)
         if (b != lines[i].bank && !tag_img[slice][b][lookup_row(tag, b, p + 1, ROWS)][38]) ok = 0;
       trap_row = idf_row(slot_key[!cur_slot], tag, lines[i].bank, ROWS);
       if (trap_row == p || (tag_img[slice][lines[i].bank][trap_row][38] &&
@@ -966,7 +966,7 @@ task automatic t_rekey_ce3();
   int slice;
   int trapped;
   int placed;
-  bit [45:0] empty;
+  tag_word_t empty;
   slice = 3;
   start_block();
   check_occupancy = 0;
@@ -992,11 +992,11 @@ task automatic t_rekey_ce3();
     foreach (lines[i]) begin
       bit ok;
       tag = tag_of(lines[i].la);
-      for (int b1 = 0; b1 < BANKS && pick < 0; b1++) begin
+      for (int b1 = 0; b1 < loop_banks && pick < 0; b1++) begin
         if (b1 == lines[i].bank || idf_row(slot_key[cur_slot], tag, b1, ROWS) != p + 1) continue;
         if (tag_img[slice][b1][p + 1][38] && tag_img[slice][b1][p + 1][37]) continue;
         ok = 1;
-        for (int b = 0; b < BANKS; b++)
+        for (int b = 0; b < loop_banks; b++)
           if (b != lines[i].bank && b != b1 &&
               !tag_img[slice][b][lookup_row(tag, b, p + 1, ROWS)][38])
             ok = 0;
@@ -1212,6 +1212,7 @@ task automatic t_rekey_ecc();
     where_t w;
     int s;
     int d;
+    int loc;
     int log_start;
     bit [287:0] mask;
     bit [31:0] v;
@@ -1238,7 +1239,8 @@ task automatic t_rekey_ecc();
       fail($sformatf("%s: no line installed ahead of the pointer", cases[c].what));
       continue;
     end
-    d = w.bank * ROWS + w.row;
+    loc = w.bank * ROWS + w.row;
+    d = cases[c].array == 0 ? loc : w.dent;
     if (cases[c].array == 0) mask = 288'(1) << 7;
     else if (cases[c].bits == 1) mask = 288'(1) << (64 * c + 5);
     else mask = (288'(1) << (64 * c + 5)) | (288'(1) << (64 * c + 40));
@@ -1271,7 +1273,7 @@ task automatic t_rekey_ecc();
     snapshot();
     w = find_line(x);
     if (!w.found) fail($sformatf("%s: line %09x not resident after its move", cases[c].what, x));
-    else if (w.bank * ROWS + w.row == d && w.epoch == cur_slot)
+    else if (w.bank * ROWS + w.row == loc && w.epoch == cur_slot)
       fail($sformatf("%s: line %09x did not move", cases[c].what, x));
     if (cases[c].bits == 2 && cases[c].dirty) begin
       expect_resp(rd(0, 8'h21, pa_of(x), 1), SLVERR);

@@ -423,7 +423,7 @@ task automatic t_refetch_full();
     wait_idle();
     locate(x, w);
     clear_ecc_log();
-    flip_bits(slice_of(x), 1 + round % 2, w.bank * ROWS + w.row,
+    flip_bits(slice_of(x), 1 + round % 2, w.dent,
               (288'(1) << (64 * (round % 4) + 3)) | (288'(1) << (64 * (round % 4) + 40)));
     first = dn_log.size();
     // the read must reach the slice first, so with traffic beside it both
@@ -671,7 +671,7 @@ task automatic t_loss_ovf();
   foreach (d[i]) begin
     where_t w;
     locate(d[i], w);
-    flip_bits(s, 1 + i % 2, w.bank * ROWS + w.row,
+    flip_bits(s, 1 + i % 2, w.dent,
               (288'(1) << (64 * (i % 4) + 7)) | (288'(1) << (64 * (i % 4) + 21)));
     lost[d[i]] = 1;
   end
@@ -894,12 +894,12 @@ task automatic t_perf_reloc();
   // each slice takes about a quarter of the lines read, one row per 64 of them
   accesses = int'(on * real'(RELOC_WINDOW) / 64.0 / 4.0);
   cost = 100.0 * (off - on) / 128.0;
-  $display("FIGURE perf_reloc_off %0.1f bytes/cycle target none (read hits as perf_rd_hit, rekeying off, %0d-cycle window)",
-           off, RELOC_WINDOW);
-  $display("FIGURE perf_reloc_on %0.1f bytes/cycle target none (read hits as perf_rd_hit, REKEY_EN set, RELOC_PERIOD 64, keys always offered, transition in %0.0f%% of samples, %0d rows relocated by the slowest slice against about %0d accesses per slice, %0d-cycle window)",
-           on, in_trans, rows, accesses, RELOC_WINDOW);
-  $display("FIGURE perf_reloc_cost %0.2f points target %0.1f (read-hit throughput with relocation against rekeying off, in percentage points of 128 bytes/cycle)",
-           cost, RELOC_COST_TARGET);
+  $display("FIGURE %s %0.1f bytes/cycle target none (%s, read hits as perf_rd_hit, rekeying off, %0d-cycle window)",
+           fig_name("perf_reloc_off"), off, build_name(), RELOC_WINDOW);
+  $display("FIGURE %s %0.1f bytes/cycle target none (%s, read hits as perf_rd_hit, REKEY_EN set, RELOC_PERIOD 64, keys always offered, transition in %0.0f%% of samples, %0d rows relocated by the slowest slice against about %0d accesses per slice, %0d-cycle window)",
+           fig_name("perf_reloc_on"), on, build_name(), in_trans, rows, accesses, RELOC_WINDOW);
+  $display("FIGURE %s %0.2f points target %0.1f (%s, read-hit throughput with relocation against rekeying off, in percentage points of 128 bytes/cycle)",
+           fig_name("perf_reloc_cost"), cost, RELOC_COST_TARGET, build_name());
   if (in_trans < 100.0) fail($sformatf("a transition ran in only %0.0f%% of the window", in_trans));
   if (rows < accesses / 64 - 3)
     fail($sformatf("%0d rows relocated against %0d accesses per slice at one row per 64", rows,
@@ -961,8 +961,8 @@ task automatic t_perf_stream_rekey();
     $display("perf_stream_rekey: master %0d R busy %0.1f%%", m, pct);
     if (pct < worst) worst = pct;
   end
-  $display("FIGURE perf_stream_rekey %0.1f %% target none (as perf_stream with REKEY_EN set, RELOC_PERIOD 64 and keys always offered, transition in %0d%% of samples, %0d writebacks in a %0d-cycle window)",
-           worst, 100 * in_trans / samples, dn_writes() - aw0, cycle - t0);
+  $display("FIGURE %s %0.1f %% target none (%s, as perf_stream with REKEY_EN set, RELOC_PERIOD 64 and keys always offered, transition in %0d%% of samples, %0d writebacks in a %0d-cycle window)",
+           fig_name("perf_stream_rekey"), worst, build_name(), 100 * in_trans / samples, dn_writes() - aw0, cycle - t0);
   // at reduced size several transitions fit in the window, with a gap of a few cycles between
   if (in_trans * 10 < samples * 9) fail("the streaming window was not inside a transition");
   wait_idle(400000);

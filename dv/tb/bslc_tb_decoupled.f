@@ -1,0 +1,5 @@
++define+BSLC_TB_BUILD=1
+-f rtl/bslc_decoupled.f
+-f dv/top.f
+-f dv/checkers/units.f
++incdir+dv/tests
