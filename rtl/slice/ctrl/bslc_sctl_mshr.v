@@ -210,8 +210,12 @@ module bslc_sctl_mshr #(
       assign mshr_evict_pending = mshr_valid_q & mshr_evict_pend_q;
       assign mshr_pass_sub = mshr_pending_q[mshr_pass_idx_c] ? SCTL_PASS_INVAL : SCTL_PASS_EVICT;
       assign mshr_pass_dent = mshr_dent_q[mshr_pass_idx_c];
+      // The AUX row field is 10 bits wide at every size.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ROW_W+9:0] mshr_pass_row_ext = {10'd0, mshr_row_q[mshr_pass_idx_c]};
+      /* verilator lint_on UNUSEDSIGNAL */
       assign mshr_pass_aux = {
-        mshr_skew_q[mshr_pass_idx_c], mshr_way_q[mshr_pass_idx_c], mshr_row_q[mshr_pass_idx_c]
+        mshr_skew_q[mshr_pass_idx_c], mshr_way_q[mshr_pass_idx_c], mshr_pass_row_ext[9:0]
       };
       assign mshr_pass_reqw = mshr_op_q[mshr_pass_idx_c][47:0];
       assign mshr_pass_wslot = mshr_op_q[mshr_pass_idx_c][52:48];
