@@ -1,0 +1,1 @@
+dv/checkers/bslc_sctl_chk.sv
