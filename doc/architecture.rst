@@ -50,11 +50,11 @@ Units
      - Yes. Both key slots are built, and the next-key slot is used only
        during transitions.
    * - Slice control (tag pipeline, hazards, MSHRs, victim selection)
-     - ``bslc_sctl_*``
-     - Yes, skewed build.
+     - ``bslc_sctl`` (skewed), ``bslc_sctl_dec`` (decoupled), ``bslc_sctl_*``
+     - Yes, both builds.
    * - Slice data (data array, data pipeline, fill and writeback)
      - ``bslc_sdat_*``
-     - Yes, skewed build.
+     - Yes, both builds. The swap buffer is built in the skewed build only.
    * - Downstream multiplexer
      - ``bslc_dnmux``
      - Yes.
@@ -70,8 +70,11 @@ Units
      - ``bslc_sctl_reloc``, ``bslc_sdat_swap``
      - Yes, skewed build.
    * - Decoupled arrays, global eviction, data-location locks
-     - 
-     - Not yet.
+     - ``bslc_sctl_dec``, ``bslc_sctl_rptr``, ``bslc_sctl_draw``,
+       ``bslc_sctl_dlock``, ``bslc_sctl_dec_lookup``,
+       ``bslc_sctl_dec_decide``, ``bslc_sctl_dec_reloc``
+     - Built, linted and elaborated. See the test README for what runs on
+       this build.
    * - Maintenance engine
      - 
      - Not yet.
@@ -302,6 +305,62 @@ The arrays are the only part that differs between the builds.
   latency is two cycles and no path runs from a RAM through logic into
   another RAM.
 
+Decoupled slice control
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoupled build replaces ``bslc_sctl`` by ``bslc_sctl_dec``, which has
+the same ports. Both are instantiated as ``u_sctl`` in ``bslc_slice``. The
+choice is made by the define ``BSLC_DECOUPLED`` of the decoupled file list
+rather than by a generate block, because a generate block would add a scope
+to the instance path that the testbench uses for the arrays. The ``BUILD``
+parameter must match the file list, since the register block reports it.
+
+The control top holds the key slots, the epoch view, the tag clear after
+reset, the 24 tag banks with their owner records and the reverse-pointer
+array. The issue stage, the tag pipeline, the MSHRs, the writeback-tracker
+table, the retry FIFO, the poisoned-line table and the data-op queue are the
+skewed units, extended under their ``BUILD`` parameter.
+
+* Bank ``b`` holds way ``b % 12`` of skew ``b / 12``. All twelve banks of a
+  skew are read at the row of that skew. A bank is written at the row that
+  the commit gives it, which is the row its skew read except for the source
+  of a move, which is written at its captured row.
+* Each tag bank keeps an owner record (valid bit and partition) beside its
+  entries, as in the skewed build, so that occupancy stays exact when an
+  entry is later found uncorrectable.
+* The clear after reset writes the all-zero code word into every row of the
+  24 tag banks and their owner records, in ``ROWS`` cycles.
+* The reverse-pointer array (``u_rptr_ram``, ``16 * ROWS`` words of 22 bits)
+  sits behind ``bslc_ram_1r1w``. It is not cleared after reset. The
+  sequential draw hands out every data entry once, and that entry's first
+  commit writes its pointer, before any evict pass can read one.
+* One keyed generator gives the victim rank byte, the skew tie bit and the
+  random draw from separate bits.
+
+The tag pipeline is ``bslc_sctl_pipe`` in both builds.
+
+* The IDF runs one lane per key slot and gives two rows, one per skew. The
+  rows are compared with ``P`` and ``P + 1`` at I3 from two registered
+  pointer copies, one per skew, and selected at S4 as in the skewed build.
+* An evict pass reads ``RPA[D]`` at I1. The word leaves the RAM's output
+  register at I3, where it is decoded and corrected, and it travels with the
+  op to S7. The pass reads fixed rows: the owner's row in the owner's skew
+  and its own row in the other skew. When the pointer is invalid or
+  uncorrectable, it reads its own row in both skews, since it may then
+  rewrite its own entry with a new draw.
+* A row capture reads its captured row in both skews. A destination pass
+  reads the line's rows, and its source row is an extra write location.
+* RAW is checked per skew, which is the same as per bank, since the twelve
+  banks of a skew share a row. An op at S4 also waits while an older move at
+  S5 to S7 has its source row in that skew.
+* A commit writes at most one reverse pointer, encoded at S8.
+
+In the data half only the swap buffer is left out, since no data moves in
+this build. The data side reports every victim read that it retires, and
+control releases the oldest victim entry held in its table on each report.
+Victim reads are counted at retire rather than at issue because a refetch
+squash can issue one twice.
+
 Tag pipeline
 ~~~~~~~~~~~~
 
@@ -446,7 +505,8 @@ Hazards
   edge at which an op leaving S4 would read, so S5 to S7 is the whole
   window. The wait is at most three cycles, and only older ops move during
   it. Because rows differ per bank, the check is per bank, not per set. In
-  this build every op may write.
+  this build every op may write. In the decoupled build the check is per
+  skew and also covers the source row of a move.
 * Locks. MSHRs, writeback trackers and relocation trackers hold locks. An
   MSHR holds a line address and, when it installs the line, a location
   (bank, row). A writeback tracker holds a line address only. In the

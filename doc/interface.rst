@@ -39,8 +39,9 @@ the organization of the slice arrays, and nothing else differs at the ports.
      - 0
      - 0 selects the skewed build (16 way banks of ``ROWS`` rows per slice).
        1 selects the decoupled build (two skews of 12 tag ways, 24,576 tags
-       for 16,384 data entries per slice at full size). The decoupled build
-       is not yet available.
+       for 16,384 data entries per slice at full size). Each build is read
+       from its own file list, ``rtl/bslc_skewed.f`` or
+       ``rtl/bslc_decoupled.f``, and ``BUILD`` must match the list.
    * - ``ROWS``
      - 1024
      - Rows per tag bank, a power of two up to 1,024. A slice holds
@@ -1328,7 +1329,7 @@ and they are given because the outcomes above depend on them.
 * Requests from one port to one line commit at the slice in the order the
   port issued them.
 
-These concern relocation.
+These concern relocation in the skewed build.
 
 * A relocation tracker locks its line from capture to its destination-pass
   commit, the source location for the same time, and the destination
@@ -1353,6 +1354,12 @@ These concern relocation.
   MSHR holds a location in the row.
 * A transition ends when the pointer has passed the last row and every
   relocation tracker is free.
+
+The decoupled build has no swap buffer, because a move keeps the data entry
+of its line. A tracker holds its line and its data entry from the capture to
+its destination-pass commit, and is then free. A write that meets the line
+lock is applied in place at the data entry and acknowledged as a write hit.
+CE-7 and CE-8 cannot occur there, since no destination write exists.
 
 Registers
 ---------
@@ -1740,6 +1747,7 @@ in every 16 cycles while it has work. Then ``BUSY`` falls,
 
 Each slice reports array errors on two channels, one for its tag side and
 one for its data side, and each channel reports at most one error per cycle.
+Reverse-pointer errors are reported on the tag side's channel.
 Up to eight errors can therefore arrive in one cycle. ``ECC_CORR`` and
 ``ECC_UNCORR`` step by the number of correctable and uncorrectable errors
 reported in the cycle, and saturate. A clean line refetched after an
@@ -1799,8 +1807,8 @@ cycles, and once the block is idle they equal the lines they count.
 Registers not acted on in this build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This build has no maintenance engine, and only the skewed build exists. The
-registers below can be read and written as listed, with these effects.
+This build has no maintenance engine. The registers below can be read and
+written as listed, with these effects.
 
 * Every maintenance start is refused and sets ``MNT_STATUS.REJECTED``.
   ``MNT_CTRL`` keeps the fields of a write without ``START``, and
@@ -1808,7 +1816,8 @@ registers below can be read and written as listed, with these effects.
 * ``STATUS.MNT_BUSY`` and ``MNT_STATUS.BUSY`` read 0, and
   ``MNT_STATUS.DONE``, ``MNT_STATUS.WB_ERROR``, ``MNT_STATUS.SLICE_DONE``
   and ``IRQ_STATUS.MNT_DONE`` are never set.
-* ``BUILD.DECOUPLED`` reads 0, and ``ECC_INFO.ARRAY`` never reads 2.
+* In the skewed build ``ECC_INFO.ARRAY`` never reads 2, since that build has
+  no reverse pointers. ``BUILD.DECOUPLED`` reads 1 in the decoupled build.
 
 Errors
 ------
