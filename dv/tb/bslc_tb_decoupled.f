@@ -3,3 +3,4 @@
 -f dv/top.f
 -f dv/checkers/units.f
 +incdir+dv/tests
+-f dv/checkers/decoupled.f
