@@ -33,22 +33,12 @@ module bslc_sctl_dec_reloc #(
     output [ROW_W-1:0] reloc_probe_row,
     input              mshr_row_busy,
 
-    // capture check at S7, registered for S8
-    input                     cap_s7,
-    input  [            23:0] cap_vec_s7,
-    input  [   24*DENT_W-1:0] cap_dent_s7,
-    input  [       MSHRS-1:0] mshr_evict_pending,
-    input  [MSHRS*DENT_W-1:0] mshr_dent,
-    input                     alloc_evict_s8,
-    input  [             5:0] alloc_idx_s8,
-    input  [      DENT_W-1:0] alloc_dent_s8,
-    input                     redraw_s8,
-    input  [             5:0] redraw_idx_s8,
-    input  [      DENT_W-1:0] redraw_dent_s8,
-    output                    cap_abandon_s8,
+    // owed evict passes, for the wait after a dropped capture
+    input [MSHRS-1:0] mshr_evict_pending,
 
     // S8 commits
     input             cap_commit_s8,
+    input             cap_abandon_s8,   // a captured entry is owed an evict pass
     input             cap_retry_s8,     // the capture saw a tag error and goes again
     input [     23:0] cap_vec_s8,
     input [24*53-1:0] cap_entry_s8,
@@ -99,7 +89,6 @@ module bslc_sctl_dec_reloc #(
   localparam [WAIT_W-1:0] WAIT_DONE = SCTL_RELOC_WAIT;
 
   integer t;
-  integer m;
 
   // ACCESS DEBT
   // Each run of RELOC_PERIOD demand accesses owes one row. A period of zero
@@ -108,16 +97,16 @@ module bslc_sctl_dec_reloc #(
   reg [SCTL_PTR_W-1:0] reloc_debt_q;
   reg [SCTL_PTR_W-1:0] reloc_ptr_q;
   reg reloc_capture_busy_q;  // capture between S0 and S8
-  reg reloc_abandon_q;
 
   wire [15:0] reloc_period = (cfg_reloc_period == 16'd0) ? 16'd1 : cfg_reloc_period;
   wire reloc_count = kc_trans_active && take_demand;
   wire reloc_period_end = reloc_count && ((reloc_access_q + 16'd1) >= reloc_period);
 
-  // A capture that found a captured entry still owed to an evict pass is
-  // dropped at S8. It takes no tracker and leaves the pointer where it is.
-  wire reloc_step = cap_commit_s8 && !reloc_abandon_q;
-  wire reloc_drop = cap_commit_s8 && reloc_abandon_q;
+  // A capture whose entries include one still owed an evict pass is dropped
+  // at S8 (LE-4). It takes no tracker and leaves the pointer where it is. A
+  // tag error goes ahead of the drop, since the capture then reads again.
+  wire reloc_step = cap_commit_s8 && !cap_abandon_s8 && !cap_retry_s8;
+  wire reloc_drop = cap_commit_s8 && cap_abandon_s8 && !cap_retry_s8;
 
   wire [SCTL_PTR_W-1:0] reloc_debt_next = !kc_trans_active ? {SCTL_PTR_W{1'b0}} :
       reloc_debt_q + {{(SCTL_PTR_W - 1) {1'b0}}, reloc_period_end && (reloc_debt_q != LAST_PTR)} -
@@ -187,54 +176,21 @@ module bslc_sctl_dec_reloc #(
 
   assign reloc_probe_row = reloc_ptr_q[ROW_W-1:0];
 
-  // CAPTURE CHECK
-  // The forward pointers of the captured entries are first usable at S7.
-  // They are compared there with the data entries that MSHRs still owe an
-  // evict pass, and with the draw of the op one ahead at S8, which reaches
-  // the MSHR table only after this cycle. The result is registered for the
-  // capture's S8. A dropped capture waits until every MSHR that blocked it
-  // has committed its evict pass.
-  reg [MSHRS-1:0] cap_block_c;
-  reg [MSHRS-1:0] cap_block_q;
+  // DROPPED CAPTURE
+  // A dropped capture is issued again once every evict pass owed at the drop
+  // has committed. That covers the passes that blocked it without keeping
+  // their MSHR numbers.
   reg [MSHRS-1:0] reloc_evict_wait_q;
-
-  always @* begin
-    cap_block_c = {MSHRS{1'b0}};
-    for (m = 0; m < MSHRS; m = m + 1) begin
-      for (t = 0; t < TRACKERS; t = t + 1) begin
-        if (cap_vec_s7[t] && mshr_evict_pending[m] &&
-            (mshr_dent[DENT_W*m+:DENT_W] == cap_dent_s7[DENT_W*t+:DENT_W])) begin
-          cap_block_c[m] = 1'b1;
-        end
-        if (cap_vec_s7[t] && alloc_evict_s8 && (alloc_idx_s8 == m[5:0]) &&
-            (alloc_dent_s8 == cap_dent_s7[DENT_W*t+:DENT_W])) begin
-          cap_block_c[m] = 1'b1;
-        end
-        if (cap_vec_s7[t] && redraw_s8 && (redraw_idx_s8 == m[5:0]) &&
-            (redraw_dent_s8 == cap_dent_s7[DENT_W*t+:DENT_W])) begin
-          cap_block_c[m] = 1'b1;
-        end
-      end
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cap_block_q        <= {MSHRS{1'b0}};
-      reloc_abandon_q    <= 1'b0;
       reloc_evict_wait_q <= {MSHRS{1'b0}};
+    end else if (reloc_drop) begin
+      reloc_evict_wait_q <= mshr_evict_pending;
     end else begin
-      cap_block_q     <= cap_s7 ? cap_block_c : {MSHRS{1'b0}};
-      reloc_abandon_q <= cap_s7 && (cap_block_c != {MSHRS{1'b0}});
-      if (reloc_drop) begin
-        reloc_evict_wait_q <= cap_block_q;
-      end else begin
-        reloc_evict_wait_q <= reloc_evict_wait_q & mshr_evict_pending;
-      end
+      reloc_evict_wait_q <= reloc_evict_wait_q & mshr_evict_pending;
     end
   end
-
-  assign cap_abandon_s8 = reloc_abandon_q;
 
   // TRACKERS
   // Tracker t moves the line captured from bank t. It holds the line, its
