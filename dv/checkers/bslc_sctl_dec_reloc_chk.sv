@@ -10,7 +10,6 @@ module bslc_sctl_dec_reloc_chk #(
     input logic                 capture_busy,
     input logic                 pause_seen,
     input logic                 paused,
-    input logic                 cap_s7,
     input logic                 cap_commit_s8,
     input logic                 cap_retry_s8,
     input logic                 abandon_s8,
@@ -37,6 +36,28 @@ module bslc_sctl_dec_reloc_chk #(
     end
   end
 
+  // Values of the previous cycle
+  logic [10:0] ptr_q;
+  logic        trans_q;
+  logic        step_q;
+  logic        move_q;
+  logic [ 4:0] move_trk_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ptr_q      <= '0;
+      trans_q    <= 1'b0;
+      step_q     <= 1'b0;
+      move_q     <= 1'b0;
+      move_trk_q <= '0;
+    end else begin
+      ptr_q      <= reloc_ptr;
+      trans_q    <= kc_trans_active;
+      step_q     <= cap_commit_s8 && !abandon_s8 && !cap_retry_s8;
+      move_q     <= move_commit_s8;
+      move_trk_q <= move_trk_s8;
+    end
+  end
+
   a_dent_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !dup_dent)
   else $error("%m: two trackers hold one data entry");
@@ -51,15 +72,9 @@ module bslc_sctl_dec_reloc_chk #(
       reloc_take && !reloc_capture |-> reloc_trk < 24 && trk_pend[reloc_trk])
   else $error("%m: destination pass for tracker %0d, which owes none", $sampled(reloc_trk));
 
-  a_capture_adjacent :
-  assert property (@(posedge clk) disable iff (!rst_n) cap_commit_s8 || cap_retry_s8 |-> $past(
-      cap_s7
-  ))
-  else $error("%m: capture at S8 without the S7 check");
-
   a_one_commit :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {cap_commit_s8, cap_retry_s8, move_commit_s8, move_fail_s8, motion_wr_s8}
+      {cap_commit_s8 || cap_retry_s8, move_commit_s8, move_fail_s8, motion_wr_s8}
   ))
   else $error("%m: two relocation commits in one cycle");
 
@@ -69,31 +84,18 @@ module bslc_sctl_dec_reloc_chk #(
   else $error("%m: destination pass commit for free tracker %0d", $sampled(move_trk_s8));
 
   a_release_at_move :
-  assert property (@(posedge clk) disable iff (!rst_n) move_commit_s8 |=> !trk_busy[$past(
-      move_trk_s8
-  )])
-  else $error("%m: tracker not released at its move");
+  assert property (@(posedge clk) disable iff (!rst_n) move_q |-> !trk_busy[move_trk_q])
+  else $error("%m: tracker %0d not released at its move", move_trk_q);
 
   a_motion_busy :
   assert property (@(posedge clk) disable iff (!rst_n) motion_wr_s8 |-> trk_busy[motion_wr_trk_s8])
   else $error("%m: write in motion for free tracker %0d", $sampled(motion_wr_trk_s8));
 
+
   a_ptr_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      kc_trans_active
-  ) |-> (reloc_ptr == $past(
-      reloc_ptr
-  )) || ((reloc_ptr == $past(
-      reloc_ptr
-  ) + 1) && $past(
-      cap_commit_s8
-  ) && !$past(
-      abandon_s8
-  )))
-  else
-    $error(
-        "%m: pointer moved from %0d to %0d without a completed capture", $past(reloc_ptr), reloc_ptr
-    );
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trans_q |-> (reloc_ptr == ptr_q) || ((reloc_ptr == ptr_q + 11'd1) && step_q))
+  else $error("%m: pointer moved from %0d to %0d without a completed capture", ptr_q, reloc_ptr);
 
   a_ptr_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(reloc_ptr) <= ROWS)
@@ -117,10 +119,9 @@ bind bslc_sctl_dec_reloc bslc_sctl_dec_reloc_chk #(
     .capture_busy    (reloc_capture_busy_q),
     .pause_seen      (reloc_pause_q),
     .paused          (reloc_paused_q),
-    .cap_s7          (cap_s7),
     .cap_commit_s8   (cap_commit_s8),
     .cap_retry_s8    (cap_retry_s8),
-    .abandon_s8      (reloc_abandon_q),
+    .abandon_s8      (cap_abandon_s8),
     .move_commit_s8  (move_commit_s8),
     .move_fail_s8    (move_fail_s8),
     .move_trk_s8     (move_trk_s8),

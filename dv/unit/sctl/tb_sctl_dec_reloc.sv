@@ -81,17 +81,8 @@ module tb_sctl_dec_reloc_harness #(
   logic                    reloc_take;
   logic [       ROW_W-1:0] reloc_probe_row;
   logic                    mshr_row_busy = 1'b0;
-  logic                    cap_s7;
-  logic [            23:0] cap_vec_s7;
-  logic [   24*DENT_W-1:0] cap_dent_s7;
   logic [       MSHRS-1:0] mshr_evict_pending = '0;
   logic [MSHRS*DENT_W-1:0] mshr_dent = '0;
-  logic                    alloc_evict_s8;
-  logic [             5:0] alloc_idx_s8;
-  logic [      DENT_W-1:0] alloc_dent_s8;
-  logic                    redraw_s8;
-  logic [             5:0] redraw_idx_s8;
-  logic [      DENT_W-1:0] redraw_dent_s8;
   logic                    cap_abandon_s8;
   logic                    cap_commit_s8;
   logic                    cap_retry_s8;
@@ -147,17 +138,7 @@ module tb_sctl_dec_reloc_harness #(
       .reloc_take        (reloc_take),
       .reloc_probe_row   (reloc_probe_row),
       .mshr_row_busy     (mshr_row_busy),
-      .cap_s7            (cap_s7),
-      .cap_vec_s7        (cap_vec_s7),
-      .cap_dent_s7       (cap_dent_s7),
       .mshr_evict_pending(mshr_evict_pending),
-      .mshr_dent         (mshr_dent),
-      .alloc_evict_s8    (alloc_evict_s8),
-      .alloc_idx_s8      (alloc_idx_s8),
-      .alloc_dent_s8     (alloc_dent_s8),
-      .redraw_s8         (redraw_s8),
-      .redraw_idx_s8     (redraw_idx_s8),
-      .redraw_dent_s8    (redraw_dent_s8),
       .cap_abandon_s8    (cap_abandon_s8),
       .cap_commit_s8     (cap_commit_s8),
       .cap_retry_s8      (cap_retry_s8),
@@ -215,20 +196,11 @@ module tb_sctl_dec_reloc_harness #(
         tags[b][r] = make_entry(1'b0, epoch, 1'b0, 4'd0, $urandom, DENT_W'($urandom));
         if (order.size() > 0 && $urandom_range(99) < valid_percent) begin
           // A few valid entries already sit under the new key and are not captured.
-          tags[b][r] = make_entry(
-              1'b1,
-              ($urandom_range(
-                  9
-              ) == 0) ? !epoch : epoch,
-              $urandom_range(
-                  1
-              ),
-              4'($urandom_range(
-                  15
-              )),
-              $urandom,
-              DENT_W'(order.pop_front())
-          );
+          automatic bit entry_epoch = ($urandom_range(9) == 0) ? !epoch : epoch;
+          automatic bit dirty = $urandom_range(1);
+          automatic logic [3:0] part = 4'($urandom_range(15));
+          tags[b][r] =
+              make_entry(1'b1, entry_epoch, dirty, part, $urandom, DENT_W'(order.pop_front()));
         end
       end
     end
@@ -245,6 +217,7 @@ module tb_sctl_dec_reloc_harness #(
   bit model_busy[BANKS];
   bit model_pend[BANKS];
   bit model_dirty[BANKS];
+  logic [1:0] model_gen[BANKS];
   logic [31:0] model_tag[BANKS];
   logic [3:0] model_part[BANKS];
   logic [DENT_W-1:0] model_dent[BANKS];
@@ -296,13 +269,12 @@ module tb_sctl_dec_reloc_harness #(
   assign reloc_take  = rst_n && reloc_req && (reloc_overdue || !demand_avail || grant_knob);
   assign take_demand = rst_n && demand_avail && !reloc_take;
 
-  // S7 AND S8 DRIVE
+  // S8 DRIVE
+  // The commit is also raised for a dropped capture, and so with the retry
+  // when a capture is both dropped and retried.
   always_comb begin
-    cap_s7 = (stage[7].kind == OP_CAPTURE);
-    cap_vec_s7 = cap_s7 ? stage[7].vec : '0;
-    for (int b = 0; b < BANKS; b++)
-    cap_dent_s7[DENT_W*b+:DENT_W] = stage[7].ent[TE_W*b+TE_FPTR_LSB+:DENT_W];
-    cap_commit_s8 = (stage[8].kind == OP_CAPTURE) && !stage[8].retry;
+    cap_commit_s8 = (stage[8].kind == OP_CAPTURE) && (!stage[8].retry || stage[8].abandon);
+    cap_abandon_s8 = (stage[8].kind == OP_CAPTURE) && stage[8].abandon;
     cap_retry_s8 = (stage[8].kind == OP_CAPTURE) && stage[8].retry;
     cap_vec_s8 = stage[8].vec;
     cap_entry_s8 = stage[8].ent;
@@ -311,12 +283,6 @@ module tb_sctl_dec_reloc_harness #(
     move_trk_s8 = 5'(stage[8].trk);
     motion_wr_s8 = (stage[8].kind == OP_DEMAND) && (stage[8].act == ACT_MOTION_WR);
     motion_wr_trk_s8 = 5'(stage[8].trk);
-    alloc_evict_s8 = (stage[8].kind == OP_DEMAND) && (stage[8].act == ACT_ALLOC);
-    alloc_idx_s8 = 6'(stage[8].idx);
-    alloc_dent_s8 = stage[8].dent;
-    redraw_s8 = (stage[8].kind == OP_DEMAND) && (stage[8].act == ACT_REDRAW);
-    redraw_idx_s8 = 6'(stage[8].idx);
-    redraw_dent_s8 = stage[8].dent;
   end
 
   function automatic op_t empty_op();
@@ -431,6 +397,9 @@ module tb_sctl_dec_reloc_harness #(
           fail($sformatf(
                "tracker %0d data entry %0h, model %0h", t, trk_dent[DENT_W*t+:DENT_W], model_dent[t]
                ));
+        if (trk_gen[2*t+:2] !== model_gen[t])
+          fail($sformatf("tracker %0d generation %0d, model %0d", t, trk_gen[2*t+:2], model_gen[t]
+               ));
         if (model_busy[t] && trk_dirty[t] !== model_dirty[t])
           fail($sformatf("tracker %0d dirty %0b, model %0b", t, trk_dirty[t], model_dirty[t]));
       end
@@ -466,9 +435,6 @@ module tb_sctl_dec_reloc_harness #(
       if (reloc_paused && kc_trans_active) paused_cycles++;
       if (sl_reloc_done && !(model_ptr == ROWS && !any_busy() && !capture_in_flight))
         fail($sformatf("done with the pointer at %0d", model_ptr));
-      if (cap_abandon_s8 !== (s8.kind == OP_CAPTURE && s8.abandon))
-        fail($sformatf(
-             "capture drop %0b, model %0b", cap_abandon_s8, s8.kind == OP_CAPTURE && s8.abandon));
       if (sl_reloc_busy && !kc_trans_active && !any_busy())
         fail("relocation busy outside a transition");
 
@@ -505,6 +471,7 @@ module tb_sctl_dec_reloc_harness #(
               if (s8.vec[t]) begin
                 captured_entries++;
                 model_busy[t]  = 1'b1;
+                model_gen[t]   = model_gen[t] + 2'd1;
                 model_pend[t]  = 1'b1;
                 model_dirty[t] = s8.ent[TE_W*t+TE_DIRTY_BIT];
                 model_tag[t]   = s8.ent[TE_W*t+:32];
@@ -565,7 +532,9 @@ module tb_sctl_dec_reloc_harness #(
             fail($sformatf("capture of row %0d while none is owed", model_ptr));
           if (capture_in_flight || any_busy()) fail("capture while a capture or a tracker is busy");
           if (blockers != '0)
-            fail($sformatf("capture reissued while MSHRs %h still owe an evict pass", blockers));
+            fail($sformatf(
+                 "capture reissued while MSHRs %h still owe the passes owed at its drop", blockers
+                 ));
           if (pause_seen) fail("capture started while paused");
           if (mshr_row_busy) fail("capture while an MSHR holds a location in the row");
           if (cycle - last_wait_start < WAIT)
@@ -601,17 +570,19 @@ module tb_sctl_dec_reloc_harness #(
       end
 
       // EVICT PASSES
-      // A blocker counts until the cycle after its pass commits. A dropped
-      // capture waits for the MSHRs it met at S7.
+      // A dropped capture waits until every evict pass owed at the drop has
+      // committed. Owed passes commit at random, never in the cycle their
+      // MSHR is set.
       for (int m = 0; m < MSHRS; m++) if (!mshr_evict_pending[m]) blockers[m] = 1'b0;
-      if (drop) blockers = s8.blockers;
-      for (int m = 0; m < MSHRS; m++)
-      if (mshr_pend_m[m] && (s8.kind != OP_DEMAND || s8.idx != m || s8.act == ACT_NONE ||
-                               s8.act == ACT_MOTION_WR) &&
-            $urandom_range(
-              99
-          ) < evict_clear_percent)
-        mshr_pend_m[m] = 1'b0;
+      if (drop) blockers = mshr_evict_pending;
+      for (int m = 0; m < MSHRS; m++) begin
+        automatic
+        bit
+        set_now = (s8.kind == OP_DEMAND) && (s8.idx == m) &&
+            (s8.act == ACT_ALLOC || s8.act == ACT_REDRAW);
+        if (mshr_pend_m[m] && !set_now && $urandom_range(99) < evict_clear_percent)
+          mshr_pend_m[m] = 1'b0;
+      end
 
       // WAIT AND STOP FOR THE NEXT CYCLE
       // A row is owed while the debt is nonzero and rows are left. While
@@ -782,6 +753,7 @@ module tb_sctl_dec_reloc_harness #(
       model_busy[t]  = 1'b0;
       model_pend[t]  = 1'b0;
       model_dirty[t] = 1'b0;
+      model_gen[t]   = 2'd0;
       model_tag[t]   = '0;
       model_part[t]  = '0;
       model_dent[t]  = '0;
