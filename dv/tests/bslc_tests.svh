@@ -1671,6 +1671,7 @@ endtask
 `include "bslc_tests_rekey.svh"
 `include "bslc_tests_review.svh"
 `include "bslc_tests_regs.svh"
+`include "bslc_tests_dec.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1707,6 +1708,7 @@ task automatic run_test(string name);
       run_test_rekey(name, found);
       if (!found) run_test_review(name, found);
       if (!found) run_test_regs(name, found);
+      if (!found) run_test_dec(name, found);
       if (!found) begin
         fail($sformatf("unknown test %s", name));
         $display("TEST FAILED %s", name);
