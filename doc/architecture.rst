@@ -67,8 +67,9 @@ Units
        ``bslc_regs_cnt``
      - Yes. Maintenance starts are refused.
    * - Rekey and relocation engine
-     - ``bslc_sctl_reloc``, ``bslc_sdat_swap``
-     - Yes, skewed build.
+     - ``bslc_sctl_reloc``, ``bslc_sdat_swap`` (skewed),
+       ``bslc_sctl_dec_reloc`` (decoupled)
+     - Yes, both builds.
    * - Decoupled arrays, global eviction, data-location locks
      - ``bslc_sctl_dec``, ``bslc_sctl_rptr``, ``bslc_sctl_draw``,
        ``bslc_sctl_dlock``, ``bslc_sctl_dec_lookup``,
@@ -825,6 +826,69 @@ trackers are free. The epoch parity then flips and the key port opens again.
 
 The swap buffer follows the reference study (Section IV-B, CEASER-S-specific
 Implementation).
+
+Relocation in the decoupled build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bslc_sctl_dec_reloc`` keeps the debt, the overdue priority, the stop of
+row ``r`` and the wait of the skewed engine. What changes is that only the
+tag moves, so a tracker is done when its destination pass commits. The
+commits themselves are in the table of the decoupled decision above.
+
+* Trackers. There are 24, one per bank. The capture reads row ``r`` in both
+  skews and gives every valid old-epoch entry to the tracker of its bank,
+  which records its tag, partition, dirty bit and forward pointer.
+* Dropped capture (LE-4). The decision drops the capture at S8 when one of
+  the captured entries is owed an evict pass by an MSHR, using the
+  held-entry vector of S7. A dropped capture takes no tracker and leaves
+  ``P`` where it is. The engine then copies the evict-pending vector of the
+  MSHRs and issues the capture again, after the usual wait, once every pass
+  in that copy has committed. The copy holds the MSHRs that blocked the
+  capture and possibly others, which saves keeping their numbers. Each of
+  those passes commits on its own, so the wait ends.
+* Draw recheck. The draw unit removes the captured forward pointers from its
+  ready entries in the capture's S8, so no miss behind the capture is handed
+  an entry of a line in motion.
+* Move. Each captured line takes one destination pass, a lookup of its tag
+  under the new pointer, which carries the tracker's data entry and its
+  source location ``{skew, way, row}`` in the op. A pass that finds no
+  candidate is issued again by its tracker. The tracker is released in the
+  commit of its pass, and nothing is left for the data side to do, since
+  there is no swap buffer and no destination write.
+* Locks. From the capture to the move commit a tracker holds its line, its
+  source location and its data entry. There is no destination lock. The
+  line and source compares run at S6 and are registered for S7, and since
+  all busy trackers come from one capture each skew needs one row compare.
+  The stop compares the two S6 rows with ``P`` in the same way. The data
+  entries go out as vectors to the data-location compare and the draw.
+* Writes in motion (LE-7). A write that meets a tracker's line lock runs in
+  place at the line's data entry and is acknowledged there. Its commit sets
+  the tracker's dirty flag, which the destination pass reads at S7. A write
+  just ahead of the pass is never missed, because the two look up the same
+  rows and the RAW wait keeps them three cycles apart. A read that meets the
+  line lock waits in the retry FIFO with the tracker as its holder and
+  replays once the tracker is released.
+* Pause. ``mnt_reloc_pause`` holds relocation at a row boundary. A capture
+  already issued runs to its commit or its drop, and its trackers finish
+  their moves. No capture starts while the pause is seen, and once none is
+  in flight the stop falls too, so demand fills are not kept out of row
+  ``P`` for the length of a walk. ``reloc_paused`` rises from a flop once no
+  capture is in flight and every tracker is free. The maintenance engine is
+  not built, so the input is tied low in this build.
+
+A row costs one capture and at most 24 destination passes in the tag
+pipeline, and a dropped capture one slot more. Relocation adds no data ops
+in this build.
+
+The engine has a unit test of its own (``sctl_dec_reloc``,
+``sctl_dec_reloc_s2`` and ``sctl_dec_reloc_rows64`` in the test list). Its
+bench drives the S0 grants and the S8 commits, and keeps a model of the
+rows, the trackers, the owed evict passes and the pointer. It checks every
+cycle the pointer, the overdue flag, the tracker state and locks, the
+registered compares and the paused flag, and at each grant that a capture
+waited for the owed passes, the pause and the wait. It also plants drops
+behind a draw or a redraw at S8, retried and dropped captures together,
+failed passes and writes in motion.
 
 Maintenance engine
 ~~~~~~~~~~~~~~~~~~

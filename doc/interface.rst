@@ -627,9 +627,12 @@ in bank ``b`` uses
 Rows below ``P`` have been relocated. ``P`` starts at 0 when the transition
 starts and steps by one row at a time, one row per ``RELOC_PERIOD`` demand
 line requests that reach the slice, so a slice without traffic does not move
-its pointer. A tag entry records in its epoch bit the slot whose key produced
-its row. When the transition ends the next key
-becomes current, ``STATUS.EPOCH`` flips and ``P`` no longer applies.
+its pointer. In the decoupled build a row whose capture is dropped, as
+`Protocol model findings`_ states, is relocated once the evict passes owed
+at the drop have committed. ``P`` can then fall behind that rate for as long
+as they take, and the rows owed are kept. A tag entry records in its epoch
+bit the slot whose key produced its row. When the transition ends the next
+key becomes current, ``STATUS.EPOCH`` flips and ``P`` no longer applies.
 
 A line can sit only at the row of its bank that a lookup of its address
 would use. A residency check rebuilds the line address of a valid entry from
@@ -1158,10 +1161,12 @@ model must accept both.
    * - Same-ID transactions of one port, one cacheable and one pass-through
      - The responses still leave in ID order.
    * - A write to a line that relocation is moving
-     - Acknowledged without waiting and merged into the moving line. After
-       the move the line holds every acknowledged write in order. A read of
-       a line in motion waits until the move ends. The outcome is the same
-       as without the move.
+     - Acknowledged without waiting. In the skewed build it is merged into
+       the moving line, and in the decoupled build it is applied at the
+       line's data entry, which the move keeps. After the move the line
+       holds every acknowledged write in order. A read of a line in motion
+       waits until the move ends. The outcome is the same as without the
+       move.
    * - A lookup during a transition
      - Finds the line under whichever key placed it. A line is resident at
        most once over both keys.
@@ -1360,6 +1365,20 @@ of its line. A tracker holds its line and its data entry from the capture to
 its destination-pass commit, and is then free. A write that meets the line
 lock is applied in place at the data entry and acknowledged as a write hit.
 CE-7 and CE-8 cannot occur there, since no destination write exists.
+These rules add to the skewed ones in the decoupled build.
+
+* There are 24 relocation trackers, one per tag bank, and the capture reads
+  its row in both skews.
+* A row capture is dropped at its S8 when the data entry of a captured entry
+  is still owed an evict pass by an MSHR, counting the entry drawn by the op
+  one ahead at S8 (LE-4 in the design review). A dropped capture takes no
+  tracker and leaves ``P`` unchanged.
+* A dropped capture is issued again once every evict pass owed at the drop
+  has committed, with the wait before a capture counted afresh.
+* A write that meets the line lock sets the tracker's dirty flag, and the
+  destination tag is dirty when the source was dirty or such a write took
+  place. A read that meets it waits in the retry FIFO with the tracker as
+  its holder until the destination-pass commit.
 
 Registers
 ---------
