@@ -747,11 +747,15 @@ data entries ready for the S7 decision and offers one of them in every cycle.
   takes (its MSHR's entry, a victim's entry handed to a writeback tracker,
   and the entries of a row capture). A match leaves its slot and is not
   offered in that cycle.
-* An entry stays in its slot until the op that was offered it commits with
-  it at S8, so a retried or replayed miss loses nothing, and meanwhile it is
-  not offered to the op behind. Four slots let misses commit back to back.
-* Sequential entries are offered ahead of random ones, so every sequential
-  entry has been offered before the first random one.
+* An entry leaves its slot only when the op that was offered it commits
+  with it at S8, so a retried or replayed miss loses nothing. In the cycle of
+  that commit the entry is not offered to the op behind. Four slots let
+  misses commit back to back.
+* Sequential entries are offered ahead of random ones and the oldest
+  waiting entry first. The first pass therefore hands the entries out in
+  order, except that an entry whose miss did not commit can follow the ones
+  behind it, and every sequential entry has been offered before the first
+  random one.
 * When no checked entry is ready, the miss goes to the retry FIFO with the
   holder NONE and replays at once.
 

@@ -37,8 +37,9 @@ module bslc_sctl_draw_chk #(
   else $error("%m: offer of an empty slot");
 
   a_offer_not_at_s8 :
-  assert property (@(posedge clk) disable iff (!rst_n) offer_valid && shown_valid |-> offer != shown)
-  else $error("%m: the slot of the S8 op is offered again");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_valid && shown_valid && take_s8 |-> offer != shown)
+  else $error("%m: the slot that the S8 op commits is offered again");
 
   a_take_after_offer :
   assert property (@(posedge clk) disable iff (!rst_n) take_s8 |-> shown_valid && slot_valid[shown])

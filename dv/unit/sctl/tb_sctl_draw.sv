@@ -108,17 +108,21 @@ module tb_sctl_draw_harness #(
   bit s8_commit = 1'b0;
   int s8_entry = 0;
   bit s8_seq = 1'b0;
+  bit s8_no_mshr = 1'b0;  // a full-line write on a sequential entry takes no MSHR
   int s8_cap[$];
   op_kind_t s7_kind = OP_NONE;  // the S7 op of the last cycle, at S8 in this one
   bit s7_commit = 1'b0;
   int s7_entry = 0;
   bit s7_seq = 1'b0;
+  bit s7_no_mshr = 1'b0;
   int s7_cap[$];
 
   // RESULTS
   int errors = 0;
   int seq_commits[ENTRIES];
   int seq_offered[ENTRIES];
+  bit seq_returned[ENTRIES];  // offered to an op that did not commit
+
   int rand_commits[ENTRIES];
   int seq_total = 0;
   int rand_total = 0;
@@ -145,7 +149,8 @@ module tb_sctl_draw_harness #(
   // Entries that the S8 op of this cycle makes held.
   function automatic bit held_by_s8(int entry);
     if (!s8_commit) return 1'b0;
-    if ((s8_kind == OP_DRAW || s8_kind == OP_FALLBACK) && s8_entry == entry) return 1'b1;
+    if ((s8_kind == OP_FALLBACK || (s8_kind == OP_DRAW && !s8_no_mshr)) && s8_entry == entry)
+      return 1'b1;
     if (s8_kind == OP_CAPTURE) foreach (s8_cap[k]) if (s8_cap[k] == entry) return 1'b1;
     return 1'b0;
   endfunction
@@ -189,8 +194,8 @@ module tb_sctl_draw_harness #(
       case (s8_kind)
         OP_DRAW: begin
           m = free_mshr();
-          if (m < 0) fail("model has no MSHR for a committed draw");
-          else begin
+          if (!s8_no_mshr && m < 0) fail("model has no MSHR for a committed draw");
+          else if (!s8_no_mshr) begin
             mshr_busy[m]  = 1'b1;
             mshr_entry[m] = s8_entry;
             mshr_until[m] = cycle + $urandom_range(mshr_hold_max, mshr_hold_min);
@@ -249,7 +254,7 @@ module tb_sctl_draw_harness #(
     draw_take_s8       = (s8_kind == OP_DRAW) && s8_commit;
     draw_hold_valid_s8 = '0;
     draw_cap_valid_s8  = '0;
-    if (s8_commit && (s8_kind == OP_DRAW || s8_kind == OP_FALLBACK)) begin
+    if (s8_commit && (s8_kind == OP_FALLBACK || (s8_kind == OP_DRAW && !s8_no_mshr))) begin
       draw_hold_valid_s8[0]        = 1'b1;
       draw_hold_dent_s8[0+:DENT_W] = s8_entry;
     end
@@ -273,7 +278,7 @@ module tb_sctl_draw_harness #(
       fail($sformatf("entry %0d offered while a holder has it", draw_dent_s7));
     if (held_by_s8(draw_dent_s7))
       fail($sformatf("entry %0d offered while the S8 op takes it", draw_dent_s7));
-    if (s8_kind == OP_DRAW && s8_entry == draw_dent_s7)
+    if (s8_kind == OP_DRAW && s8_commit && s8_entry == draw_dent_s7)
       fail($sformatf("entry %0d offered to two ops at once", draw_dent_s7));
     if (draw_seq_s7) begin
       if (seq_commits[draw_dent_s7] != 0)
@@ -296,6 +301,7 @@ module tb_sctl_draw_harness #(
     bit commit = 1'b0;
     int entry = 0;
     bit seq = 1'b0;
+    bit no_mshr = 1'b0;
     int cap[$];
 
     // Free MSHRs are counted with the one the S8 op may take.
@@ -304,6 +310,7 @@ module tb_sctl_draw_harness #(
         kind   = OP_DRAW;
         entry  = draw_dent_s7;
         seq    = draw_seq_s7;
+        no_mshr = draw_seq_s7 && ($urandom_range(3, 0) == 0);
         commit = ($urandom_range(99, 0) < commit_percent);
       end else begin
         none_ready++;
@@ -333,10 +340,17 @@ module tb_sctl_draw_harness #(
       end
     end
 
-    // Results are counted when the op commits, one cycle later.
+    // Results are counted when the op commits, one cycle later. Sequential
+    // entries commit in pointer order, except that an entry whose op did not
+    // commit may come after the ones behind it.
+    if (s8_kind == OP_DRAW && !s8_commit && s8_seq) seq_returned[s8_entry] = 1'b1;
     if (s8_kind == OP_DRAW && s8_commit) begin
       last_take = cycle;
       if (s8_seq) begin
+        for (int e = 0; e < s8_entry; e++) begin
+          if (seq_commits[e] == 0 && !seq_returned[e])
+            fail($sformatf("sequential entry %0d committed before entry %0d", s8_entry, e));
+        end
         seq_commits[s8_entry]++;
         seq_total++;
       end else begin
@@ -349,6 +363,7 @@ module tb_sctl_draw_harness #(
     s7_commit = commit;
     s7_entry  = entry;
     s7_seq    = seq;
+    s7_no_mshr = no_mshr;
     s7_cap    = cap;
   endtask
 
@@ -357,6 +372,7 @@ module tb_sctl_draw_harness #(
     s8_commit = s7_commit;
     s8_entry  = s7_entry;
     s8_seq    = s7_seq;
+    s8_no_mshr = s7_no_mshr;
     s8_cap    = s7_cap;
   endtask
 

@@ -155,27 +155,40 @@ module bslc_sctl_draw #(
   end
 
   // OFFER
-  // The slot offered last cycle belongs to the op at S8 until that op has
-  // committed or left, so it is not offered again in this cycle. Sequential
-  // entries go first, so that none is left waiting once random draws begin.
-  reg [ READY-1:0] slot_kill_c;
-  reg [ READY-1:0] slot_offer_c;
-  reg [ READY-1:0] slot_pick_c;
-  reg              draw_offer_any_c;
-  reg [SLOT_W-1:0] draw_offer_c;
+  // The slot offered last cycle is not offered again while the op at S8
+  // commits with it, even where that op allocates no MSHR. Sequential
+  // entries go first and the oldest slot before the others, so the first
+  // pass hands entries out in pointer order unless an op that took one
+  // fails to commit.
+  reg     [READY*READY-1:0] slot_older_q;  // bit READY * i + j: slot i entered before slot j
+  reg     [      READY-1:0] slot_kill_c;
+  reg     [      READY-1:0] slot_offer_c;
+  reg     [      READY-1:0] slot_pick_c;
+  reg     [      READY-1:0] slot_first_c;
+  integer                   j;
+  reg                       draw_offer_any_c;
+  reg     [     SLOT_W-1:0] draw_offer_c;
   always @* begin
     for (i = 0; i < READY; i = i + 1) begin
       slot_kill_c[i] = slot_valid_q[i] &&
           held_at_s8(slot_dent_q[i], draw_hold_valid_s8, draw_hold_dent_s8, draw_cap_valid_s8,
                      draw_cap_dent_s8);
       slot_offer_c[i] = slot_valid_q[i] && !slot_kill_c[i] &&
-          !(draw_shown_valid_q && (draw_shown_q == i[SLOT_W-1:0]));
+          !(draw_take_s8 && draw_shown_valid_q && (draw_shown_q == i[SLOT_W-1:0]));
     end
     slot_pick_c = (|(slot_offer_c & slot_seq_q)) ? (slot_offer_c & slot_seq_q) : slot_offer_c;
+    for (i = 0; i < READY; i = i + 1) begin
+      slot_first_c[i] = slot_pick_c[i];
+      for (j = 0; j < READY; j = j + 1) begin
+        if (slot_pick_c[j] && slot_older_q[READY*j+i]) begin
+          slot_first_c[i] = 1'b0;
+        end
+      end
+    end
     draw_offer_any_c = |slot_offer_c;
     draw_offer_c = {SLOT_W{1'b0}};
     for (i = READY - 1; i >= 0; i = i - 1) begin
-      if (slot_pick_c[i]) begin
+      if (slot_first_c[i]) begin
         draw_offer_c = i[SLOT_W-1:0];
       end
     end
@@ -186,6 +199,7 @@ module bslc_sctl_draw #(
     if (!rst_n) begin
       slot_valid_q       <= {READY{1'b0}};
       slot_seq_q         <= {READY{1'b0}};
+      slot_older_q       <= {(READY * READY) {1'b0}};
       draw_shown_valid_q <= 1'b0;
       draw_shown_q       <= {SLOT_W{1'b0}};
     end else begin
@@ -198,6 +212,14 @@ module bslc_sctl_draw #(
       if (cand_insert) begin
         slot_valid_q[draw_free_c] <= 1'b1;
         slot_seq_q[draw_free_c]   <= cand_seq_q;
+      end
+      for (i = 0; i < READY; i = i + 1) begin
+        for (j = 0; j < READY; j = j + 1) begin
+          if (cand_insert && (i[SLOT_W-1:0] == draw_free_c) && (i != j)) begin
+            slot_older_q[READY*j+i] <= 1'b1;
+            slot_older_q[READY*i+j] <= 1'b0;
+          end
+        end
       end
       draw_shown_valid_q <= draw_offer_any_c;
       draw_shown_q       <= draw_offer_c;
