@@ -1,6 +1,8 @@
 module bslc_sctl_dec_chk #(
-    parameter int ROW_W  = 10,
-    parameter int DENT_W = 14
+    parameter int ROW_W    = 10,
+    parameter int DENT_W   = 14,
+    parameter int ROWS     = 1024,
+    parameter int S4_DEPTH = 5
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -9,7 +11,6 @@ module bslc_sctl_dec_chk #(
     input logic                 v_s7,
     input logic [          1:0] src_s7,
     input logic [          2:0] sub_s7,
-    input logic                 capture_s7,
     input logic [         31:0] tag_s7,
     input logic [   DENT_W-1:0] dent_s7,
     input logic [         14:0] aux_s7,
@@ -25,10 +26,12 @@ module bslc_sctl_dec_chk #(
     input logic                 rp_we_s8,
     input logic [   DENT_W-1:0] rp_waddr_s8,
     input logic [         15:0] rp_wdata_s8,
-    // relocation capture result of both units
+    // relocation capture result
     input logic                 cap_commit_s8,
     input logic                 cap_abandon_s8,
-    input logic                 reloc_abandon_s8
+    // relocation pointer
+    input logic                 trans_active,
+    input logic [         10:0] reloc_ptr
 );
 
   localparam int BANKS = 24;
@@ -38,7 +41,6 @@ module bslc_sctl_dec_chk #(
   localparam logic [1:0] SRC_DEMAND = 2'd0;
   localparam logic [1:0] SRC_REPLAY = 2'd1;
   localparam logic [1:0] SRC_PASS = 2'd2;
-  localparam logic [1:0] SRC_RELOC = 2'd3;
   localparam logic [2:0] PASS_EVICT = 3'd1;
   localparam logic [1:0] ACT_COMMIT = 2'd0;
 
@@ -77,17 +79,14 @@ module bslc_sctl_dec_chk #(
   logic         evict_s8;
   logic [14:0]  aux_s8;
   logic [DENT_W-1:0] dent_s8;
-  logic         capture_s8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_s8  <= 1'b0;
       evict_s8   <= 1'b0;
-      capture_s8 <= 1'b0;
     end else begin
       lookup_s8  <= v_s7 && (src_s7 == SRC_DEMAND || src_s7 == SRC_REPLAY);
       evict_s8   <= v_s7 && src_s7 == SRC_PASS && sub_s7 == PASS_EVICT;
-      capture_s8 <= v_s7 && src_s7 == SRC_RELOC && capture_s7;
     end
   end
 
@@ -145,19 +144,42 @@ module bslc_sctl_dec_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> tag_we_s8 == '0 && !rp_we_s8)
   else $error("%m: tag or pointer write during the clear after reset");
 
-  // LE-4
-  // The decision and relocation each judge a capture against the owed evict
-  // passes, and they must agree.
-  a_abandon_agrees :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_active)
-      capture_s8 && (cap_commit_s8 || cap_abandon_s8) |-> cap_abandon_s8 == reloc_abandon_s8)
-  else $error("%m: decision and relocation disagree on abandoning a capture");
+  // RELOCATION POINTER
+  // The pointer steps by one, only at the commit of a completed capture, and
+  // steps are further apart than an op can wait between I3 and S4, because
+  // S4 picks between the rows for P and P + 1 only.
+  localparam int S4_STAY_MAX = 1 + 5 * S4_DEPTH;
+  logic step_s8;
+  assign step_s8 = cap_commit_s8 && !cap_abandon_s8;
+
+  a_ptr_step :
+  assert property (@(posedge clk) disable iff (!rst_n) trans_active ##1 trans_active |->
+      (reloc_ptr == $past(reloc_ptr)) || ((reloc_ptr == $past(reloc_ptr) + 1) && $past(step_s8)))
+  else $error("%m: pointer moved from %0d to %0d without a completed capture", $past(reloc_ptr),
+              reloc_ptr);
+
+  a_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(reloc_ptr) <= ROWS)
+  else $error("%m: pointer %0d past the last row", reloc_ptr);
+
+  int unsigned since_step;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_step <= 1000;
+    else if (step_s8) since_step <= 0;
+    else if (since_step < 1000) since_step <= since_step + 1;
+  end
+
+  a_ptr_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) step_s8 |-> since_step > S4_STAY_MAX)
+  else $error("%m: pointer stepped %0d cycles after the last step", since_step);
 
 endmodule
 
 bind bslc_sctl_dec bslc_sctl_dec_chk #(
-    .ROW_W (ROW_W),
-    .DENT_W(DENT_W)
+    .ROW_W   (ROW_W),
+    .DENT_W  (DENT_W),
+    .ROWS    (ROWS),
+    .S4_DEPTH(SCTL_S4_DEPTH)
 ) u_sctl_dec_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -165,7 +187,6 @@ bind bslc_sctl_dec bslc_sctl_dec_chk #(
     .v_s7            (sctl_v_s7),
     .src_s7          (sctl_op_s7[SCTL_OP_SRC_LSB+:2]),
     .sub_s7          (sctl_op_s7[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W]),
-    .capture_s7      (sctl_op_s7[SCTL_OP_CAPTURE_BIT]),
     .tag_s7          (sctl_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W]),
     .dent_s7         (sctl_op_s7[SCTL_OP_DENT_LSB+:DENT_W]),
     .aux_s7          (sctl_op_s7[SCTL_OP_AUX_LSB+:SCTL_OP_AUX_W]),
@@ -182,5 +203,6 @@ bind bslc_sctl_dec bslc_sctl_dec_chk #(
     .rp_wdata_s8     (sctl_rp_wdata_s8),
     .cap_commit_s8   (sctl_cap_commit_s8),
     .cap_abandon_s8  (sctl_cap_abandon_s8),
-    .reloc_abandon_s8(reloc_cap_abandon_s8)
+    .trans_active    (sctl_trans_q),
+    .reloc_ptr       (reloc_ptr)
 );

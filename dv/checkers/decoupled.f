@@ -1,1 +1,3 @@
 dv/checkers/bslc_sctl_dec_chk.sv
+dv/checkers/bslc_sctl_draw_chk.sv
+dv/checkers/bslc_sctl_dec_reloc_chk.sv

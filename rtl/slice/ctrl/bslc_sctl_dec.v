@@ -552,10 +552,6 @@ module bslc_sctl_dec #(
   wire [      TRACKERS-1:0] trk_dent_lock;
   wire [TRACKERS*DENT_W-1:0] trk_dent;
   wire [         BANKS-1:0] dent_held_s7;
-  // Captured entries are reported for the LE-4 check inside relocation.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                      reloc_cap_abandon_s8;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // COMMIT RECORD
   wire [             47:0] sctl_req_s8;
@@ -615,8 +611,11 @@ module bslc_sctl_dec #(
   wire                     sctl_move_fail_s8;
   wire                     sctl_trk_write_s8;
   wire [SCTL_DEC_TRK_W-1:0] sctl_trk_write_idx_s8;
+  // The decision judges a capture against the owed evict passes itself.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                     sctl_cap_s7;
   wire [     TRACKERS-1:0] sctl_cap_vec_s7;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                     draw_valid_s7;
   wire [       DENT_W-1:0] draw_dent_s7;
   wire                     draw_seq_s7;
@@ -709,6 +708,11 @@ module bslc_sctl_dec #(
   );
 
   // DATA-ENTRY LOCKS
+  // Only an installing MSHR holds a data entry, so a non-allocating read miss
+  // takes none.
+  wire sctl_mshr_dent_s8_valid = (sctl_mshr_alloc_s8 && sctl_mshr_install_s8) ||
+      sctl_evict_redraw_s8;
+
   bslc_sctl_dlock #(
       .BANKS   (BANKS),
       .DENT_W  (DENT_W),
@@ -724,7 +728,7 @@ module bslc_sctl_dec #(
       .trk_dent_lock       (trk_dent_lock),
       .trk_dent            (trk_dent),
       .trk_gen             (trk_gen),
-      .dlock_alloc_valid_s8(sctl_mshr_alloc_s8 || sctl_evict_redraw_s8),
+      .dlock_alloc_valid_s8(sctl_mshr_dent_s8_valid),
       .dlock_alloc_idx_s8  (sctl_mshr_alloc_s8 ? sctl_mshr_idx_s8 : sctl_ref_s8),
       .dlock_alloc_dent_s8 (sctl_mshr_alloc_s8 ? sctl_mshr_dent_s8 : sctl_redraw_dent_s8),
       .dlock_alloc_evict_s8(sctl_mshr_alloc_s8 ? sctl_mshr_evict_s8 : 1'b1),
@@ -771,7 +775,7 @@ module bslc_sctl_dec #(
       .wbt_dent          (wbt_dent),
       .trk_dent_lock     (trk_dent_lock),
       .trk_dent          (trk_dent),
-      .draw_hold_valid_s8({sctl_wbt_dlock_s8, sctl_mshr_alloc_s8 || sctl_evict_redraw_s8}),
+      .draw_hold_valid_s8({sctl_wbt_dlock_s8, sctl_mshr_dent_s8_valid}),
       .draw_hold_dent_s8 (draw_hold_dent_s8),
       .draw_cap_valid_s8 (sctl_cap_vec_s8 & {TRACKERS{draw_cap_s8}}),
       .draw_cap_dent_s8  (draw_cap_dent_s8),
@@ -888,11 +892,8 @@ module bslc_sctl_dec #(
       .reloc_take        (sctl_take_reloc),
       .reloc_probe_row   (reloc_probe_row),
       .mshr_row_busy     (mshr_row_busy),
-      .cap_s7            (sctl_cap_s7),
-      .cap_vec_s7        (sctl_cap_vec_s7),
-      .cap_held_s7       (dent_held_s7),
       .mshr_evict_pending(mshr_evict_pending),
-      .cap_abandon_s8    (reloc_cap_abandon_s8),
+      .cap_abandon_s8    (sctl_cap_abandon_s8),
       .cap_commit_s8     (sctl_cap_commit_s8 || sctl_cap_abandon_s8),
       .cap_retry_s8      (sctl_cap_retry_s8),
       .cap_vec_s8        (sctl_cap_vec_s8),
