@@ -749,13 +749,15 @@ module bslc_sctl_dec_decide #(
       end else if (lk_move) begin
         lk_bank_entry[TE_W*b+:TE_W] =
             make_entry(1'b1, trk_dirty[lk_trk], lk_bank_epoch[b], lk_part, lk_tag, lk_trk_fptr);
+      end else if (lk_capture) begin
+        // A capture carries tag zero, which can match a stored line, so it
+        // is tested ahead of the hit to keep the dirty bits it hands over.
+        lk_bank_entry[TE_W*b+:TE_W] = lk_ent[TE_W*b+:TE_W];
       end else if (lk_hit) begin
         lk_bank_entry[TE_W*b+:TE_W] = lk_ent[TE_W*b+:TE_W] | lk_dirty_bit;
-      end else if (!lk_capture) begin
+      end else begin
         lk_bank_entry[TE_W*b+:TE_W] =
             make_entry(1'b1, lk_write, lk_bank_epoch[b], lk_part, lk_tag, lk_fill_fptr);
-      end else begin
-        lk_bank_entry[TE_W*b+:TE_W] = lk_ent[TE_W*b+:TE_W];
       end
     end
   end
