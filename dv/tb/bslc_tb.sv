@@ -569,9 +569,9 @@ module bslc_tb #(
     return bank * ROWS + row;
   endfunction
 
-  // reverse pointer that names a tag location
-  function automatic rp_word_t rp_of(int bank, int row);
-    rp_word_t rp;
+  // reverse-pointer entry, without its check bits, that names a tag location
+  function automatic bit [RP_VALID_BIT:0] rp_of(int bank, int row);
+    bit [RP_VALID_BIT:0] rp;
     rp = 0;
     rp[RP_VALID_BIT] = 1'b1;
     rp[RP_SKEW_BIT] = 1'(bank / DEC_WAYS);
@@ -799,7 +799,7 @@ module bslc_tb #(
           if (!rp[RP_VALID_BIT])
             fail($sformatf("bijection: slice %0d bank %0d row %0d points at data entry %0d, whose reverse pointer is invalid",
                            s, b, r, d));
-          else if (rp[RP_WORD_W-1:0] != rp_of(b, r))
+          else if (rp[RP_VALID_BIT:0] != rp_of(b, r))
             fail($sformatf("bijection: slice %0d bank %0d row %0d points at data entry %0d, whose reverse pointer names skew %0d row %0d way %0d",
                            s, b, r, d, rp[RP_SKEW_BIT], rp[RP_ROW_LSB+:ROW_FIELD_W],
                            rp[RP_WAY_LSB+:4]));
