@@ -130,7 +130,10 @@ module bslc_sctl_dec_chk #(
     rp_tag_written_s8 = tag_we_s8[rp_bank_s8] &&
         tag_waddr_s8[ROW_W*rp_bank_s8+:ROW_W] == rp_wdata_s8[4+:ROW_W] && entry[38] &&
         entry[39+:DENT_W] == rp_waddr_s8;
-    rp_is_own_s8 = evict_s8 && rp_wdata_s8[14:0] == aux_s8 && rp_waddr_s8 == dent_s8;
+    // The pointer is {valid, skew, row, way} and the own location {skew, way, row}.
+    rp_is_own_s8 = evict_s8 && rp_wdata_s8[14] == aux_s8[14] &&
+        rp_wdata_s8[3:0] == aux_s8[13:10] && rp_wdata_s8[13:4] == aux_s8[9:0] &&
+        rp_waddr_s8 == dent_s8;
   end
 
   a_rptr_write_owner :

@@ -1132,17 +1132,11 @@ module bslc_sctl_dec #(
     end
   end
 
-  // A tag location keeps the bank at bits 14:10 whatever the row width.
-  wire [BSLC_ROW_FIELD_W-1:0] sctl_ecc_row_field;
-  generate
-    if (ROW_W < BSLC_ROW_FIELD_W) begin : g_row_pad
-      assign sctl_ecc_row_field = {{(BSLC_ROW_FIELD_W - ROW_W) {1'b0}}, sctl_ecc_row_s8};
-    end else begin : g_row_full
-      assign sctl_ecc_row_field = sctl_ecc_row_s8;
-    end
-  endgenerate
-
-  wire [15:0] sctl_ecc_tag_loc = {1'b0, sctl_ecc_bank_s8, sctl_ecc_row_field};
+  // The bank sits right above the row, as in the skewed build, and the
+  // register block moves it to its field.
+  wire [15:0] sctl_ecc_tag_loc = {
+    {(11 - ROW_W) {1'b0}}, sctl_ecc_bank_s8, sctl_ecc_row_s8
+  };
   wire [15:0] sctl_ecc_rptr_loc = {{(16 - DENT_W) {1'b0}}, sctl_ecc_dent_s8};
 
   assign sctl_ev_hit_valid       = sctl_ev_hit_s8;
