@@ -121,8 +121,8 @@ module bslc_sctl_draw #(
   end
 
   // A sequential candidate is never dropped, so every entry of the first pass
-  // reaches a slot exactly once. Those entries cannot be held, and the test only
-  // keeps a later duplicate from taking a slot.
+  // reaches a slot exactly once. No holder can have such an entry yet, so it
+  // waits only in the unexpected case of a match.
   wire cand_reject = cand_held_c || cand_dup_c;
   wire cand_insert = cand_valid_q && !cand_reject && draw_free_any_c;
   wire cand_drop = cand_valid_q && cand_reject && !cand_seq_q;
