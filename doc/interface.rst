@@ -1365,7 +1365,7 @@ of its line. A tracker holds its line and its data entry from the capture to
 its destination-pass commit, and is then free. A write that meets the line
 lock is applied in place at the data entry and acknowledged as a write hit.
 CE-7 and CE-8 cannot occur there, since no destination write exists.
-These rules add to the skewed ones in the decoupled build.
+The decoupled build also keeps to these rules.
 
 * There are 24 relocation trackers, one per tag bank, and the capture reads
   its row in both skews.
