@@ -2,7 +2,8 @@ module bslc_sctl_dec_chk #(
     parameter int ROW_W    = 10,
     parameter int DENT_W   = 14,
     parameter int ROWS     = 1024,
-    parameter int S4_DEPTH = 5
+    parameter int S4_DEPTH = 5,
+    parameter int BUILD    = 1
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -56,6 +57,14 @@ module bslc_sctl_dec_chk #(
       chk_armed  <= 1'b1;
       chk_active <= chk_armed;
     end
+  end
+
+  // The decoupled file list must be read with BUILD 1, because the register
+  // block reports the parameter and the data side builds by it.
+  initial begin
+    a_build :
+    assert (BUILD == 1)
+    else $error("%m: decoupled control elaborated with BUILD %0d", BUILD);
   end
 
   // HITS AT S7
@@ -182,7 +191,8 @@ bind bslc_sctl_dec bslc_sctl_dec_chk #(
     .ROW_W   (ROW_W),
     .DENT_W  (DENT_W),
     .ROWS    (ROWS),
-    .S4_DEPTH(SCTL_S4_DEPTH)
+    .S4_DEPTH(SCTL_S4_DEPTH),
+    .BUILD   (BUILD)
 ) u_sctl_dec_chk (
     .clk             (clk),
     .rst_n           (rst_n),
