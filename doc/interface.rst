@@ -1974,8 +1974,9 @@ tests that inject one do not compare the counters.
 Reverse pointers exist only in the decoupled build. A pointer is read only
 for the owner check of a drawn entry, and each such read that finds an error
 is reported, with ``ECC_LOC`` holding the data entry and ``LINE_VALID`` at 0.
-A relocation move and a fill that reuses a victim's entry write the pointer
-without reading it, so an error in the old word is replaced unseen. When one
+A relocation move, a fill that reuses a victim's entry and a fill with an
+entry handed out in order write the pointer without reading it, so an error
+in the old word is replaced unseen. When one
 lookup finds a tag error and a reverse-pointer error, the tag error is
 reported and the lookup is repeated, which reads the pointer again.
 
