@@ -1,4 +1,4 @@
-// Relocation engine of the decoupled build: access debt, row pointer, capture check and 24 trackers.
+// Decoupled relocation engine: access debt, row pointer, dropped captures and 24 trackers.
 module bslc_sctl_dec_reloc #(
     parameter ROWS   = 1024,
     parameter ROW_W  = 10,
@@ -87,6 +87,7 @@ module bslc_sctl_dec_reloc #(
   localparam [SCTL_PTR_W-1:0] LAST_PTR = ROWS;
   localparam WAIT_W = 5;
   localparam [WAIT_W-1:0] WAIT_DONE = SCTL_RELOC_WAIT;
+  localparam [SCTL_PTR_W-1:0] PAUSE_DEBT = 2;
 
   integer t;
 
@@ -108,8 +109,15 @@ module bslc_sctl_dec_reloc #(
   wire reloc_step = cap_commit_s8 && !cap_abandon_s8 && !cap_retry_s8;
   wire reloc_drop = cap_commit_s8 && cap_abandon_s8 && !cap_retry_s8;
 
+  // While maintenance holds relocation the debt stops at two rows, as in the
+  // skewed engine, so the catch-up after a walk takes no more slots ahead of
+  // demand than an ordinary overdue row.
+  reg reloc_pause_q;
+  wire reloc_debt_full = (reloc_debt_q == LAST_PTR) ||
+      (reloc_pause_q && (reloc_debt_q >= PAUSE_DEBT));
+
   wire [SCTL_PTR_W-1:0] reloc_debt_next = !kc_trans_active ? {SCTL_PTR_W{1'b0}} :
-      reloc_debt_q + {{(SCTL_PTR_W - 1) {1'b0}}, reloc_period_end && (reloc_debt_q != LAST_PTR)} -
+      reloc_debt_q + {{(SCTL_PTR_W - 1) {1'b0}}, reloc_period_end && !reloc_debt_full} -
       {{(SCTL_PTR_W - 1) {1'b0}}, reloc_step};
   assign reloc_ptr_next = !kc_trans_active ? {SCTL_PTR_W{1'b0}} :
       reloc_ptr_q + {{(SCTL_PTR_W - 1) {1'b0}}, reloc_step};
@@ -119,7 +127,6 @@ module bslc_sctl_dec_reloc #(
   // to its commit and its trackers finish their moves, and no new capture
   // starts. Once nothing is in flight the stop is dropped as well, so demand
   // fills are not held off the row for the length of the pause.
-  reg reloc_pause_q;
   reg reloc_paused_q;
   wire reloc_hold = reloc_pause_q && !reloc_capture_busy_q;
 
