@@ -1,4 +1,4 @@
-// Decoupled relocation engine testbench with a model of the rows, the trackers, the MSHR data entries and the pointer.
+// Decoupled relocation engine testbench with a model of rows, trackers, owed passes and pointer.
 module tb_sctl_dec_reloc_harness #(
     parameter int    ROWS  = 16,
     parameter int    MSHRS = 64,
@@ -250,6 +250,7 @@ module tb_sctl_dec_reloc_harness #(
   int pauses = 0;
   int pauses_mid_row = 0;
   int paused_cycles = 0;
+  int pause_capped = 0;
   int line_matches = 0;
   int loc_matches = 0;
   int stop_hits = 0;
@@ -352,6 +353,7 @@ module tb_sctl_dec_reloc_harness #(
 
   // TRANSITION CONTROL
   bit run_transitions = 1'b0;
+  bit long_period = 1'b0;
   bit ending = 1'b0;
   longint trans_start = 0;
   int idle_left = 0;
@@ -505,8 +507,8 @@ module tb_sctl_dec_reloc_harness #(
       endcase
 
       // ACCESS DEBT
-      // One row per RELOC_PERIOD demand accesses (0 acts as 1), and never
-      // more than ROWS rows owed at once.
+      // One row per RELOC_PERIOD demand accesses (0 acts as 1), never more
+      // than ROWS rows owed at once, and no more than two while paused.
       if (!kc_trans_active) begin
         model_debt   = 0;
         model_access = 0;
@@ -516,7 +518,8 @@ module tb_sctl_dec_reloc_harness #(
           model_access++;
           if (model_access >= ((cfg_reloc_period == 0) ? 1 : int'(cfg_reloc_period))) begin
             model_access = 0;
-            if (model_debt != ROWS) model_debt++;
+            if (pause_seen && model_debt >= 2) pause_capped++;
+            else if (model_debt != ROWS) model_debt++;
           end
         end
         if (step) begin
@@ -683,7 +686,9 @@ module tb_sctl_dec_reloc_harness #(
           idle_left--;
         end else if (!capture_in_flight && !any_busy()) begin
           fill_rows($urandom_range(90, 40));
-          cfg_reloc_period <= 16'($urandom_range(4));
+          // Long periods keep the debt small, so a capped debt under a pause shows.
+          long_period = $urandom_range(1);
+          cfg_reloc_period <= long_period ? 16'($urandom_range(24, 8)) : 16'($urandom_range(4));
           demand_percent = $urandom_range(100, 30);
           grant_percent  = $urandom_range(80, 10);
           kc_trans_now <= 1'b1;
@@ -770,14 +775,15 @@ module tb_sctl_dec_reloc_harness #(
 
     $display("transitions %0d, rows captured %0d, entries captured %0d, moves %0d (dirty %0d)",
              transitions, captures, captured_entries, moves, dirty_moves);
-    $display(
-        "dropped captures %0d (behind a draw at S8 %0d, behind a redraw %0d), held entries not captured %0d",
-        drops, drops_alloc, drops_redraw, held_not_captured);
+    $display("dropped captures %0d (behind a draw at S8 %0d, behind a redraw %0d)", drops,
+             drops_alloc, drops_redraw);
+    $display("held entries not captured %0d", held_not_captured);
     $display("capture retries %0d, failed passes %0d, writes in motion %0d, overdue cycles %0d",
              retries, move_fails, motion_writes, overdue_cycles);
-    $display(
-        "pauses %0d (mid-row %0d, paused cycles %0d), line matches %0d, location matches %0d, stops %0d",
-        pauses, pauses_mid_row, paused_cycles, line_matches, loc_matches, stop_hits);
+    $display("pauses %0d (mid-row %0d, paused cycles %0d, rows not owed %0d)", pauses,
+             pauses_mid_row, paused_cycles, pause_capped);
+    $display("line matches %0d, location matches %0d, stops %0d", line_matches, loc_matches,
+             stop_hits);
     if (transitions != rounds)
       fail($sformatf("%0d transitions ended, expected %0d", transitions, rounds));
     if (captures != rounds * ROWS)
@@ -794,6 +800,7 @@ module tb_sctl_dec_reloc_harness #(
     if (overdue_cycles == 0) fail("relocation was never overdue");
     if (pauses_mid_row == 0 || paused_cycles == 0)
       fail("no pause was raised in the middle of a row");
+    if (pause_capped == 0) fail("the debt never reached its limit under a pause");
     if (line_matches == 0 || loc_matches == 0 || stop_hits == 0)
       fail("a lock compare never matched");
     if (errors == 0) $display("TEST PASSED %s", NAME);
