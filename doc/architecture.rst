@@ -876,9 +876,11 @@ commits themselves are in the table of the decoupled decision above.
   already issued runs to its commit or its drop, and its trackers finish
   their moves. No capture starts while the pause is seen, and once none is
   in flight the stop falls too, so demand fills are not kept out of row
-  ``P`` for the length of a walk. ``reloc_paused`` rises from a flop once no
-  capture is in flight and every tracker is free. The maintenance engine is
-  not built, so the input is tied low in this build.
+  ``P`` for the length of a walk. The debt stops at two rows while paused,
+  so the catch-up after a walk takes no more slots ahead of demand than an
+  ordinary overdue row. ``reloc_paused`` rises from a flop once no capture
+  is in flight and every tracker is free. The maintenance engine is not
+  built, so the input is tied low in this build.
 
 A row costs one capture and at most 24 destination passes in the tag
 pipeline, and a dropped capture one slot more. Relocation adds no data ops
