@@ -1,6 +1,6 @@
 // Slice control for the skewed build: tag pipeline, hazards, MSHRs and retries.
 module bslc_sctl #(
-    // Only the skewed build exists so far, so BUILD selects nothing yet.
+    // The decoupled build has a control of its own, so BUILD selects nothing here.
     /* verilator lint_off UNUSEDPARAM */
     parameter BUILD       = 0,
     /* verilator lint_on UNUSEDPARAM */

@@ -1,6 +1,6 @@
 // Slice control for the decoupled build: two-skew tag store, reverse pointers and global eviction.
 module bslc_sctl_dec #(
-    // The port list matches bslc_sctl, and this module is the decoupled build.
+    // The port list matches bslc_sctl, and BUILD is always the decoupled build here.
     /* verilator lint_off UNUSEDPARAM */
     parameter BUILD       = 1,
     /* verilator lint_on UNUSEDPARAM */

@@ -36,6 +36,12 @@ one interrupt reports errors.
 - Skewed build: 16 one-way tag banks of 1,024 rows per slice, indexed by a
   keyed 64-bit Feistel permutation in three pipeline stages, with two key
   slots per slice.
+- Decoupled build: two skews of 12 one-way tag banks per slice (24,576 tags
+  for 16,384 data entries), a forward pointer in every tag, a SECDED
+  reverse-pointer array, and global eviction of a drawn data entry through an
+  evict pass, with data-entry locks held by MSHRs, writeback trackers and 24
+  relocation trackers. It is read from `rtl/bslc_decoupled.f` with `BUILD`
+  set to 1 and has no swap buffer.
 - Rekeying under live traffic. A new key from the key port starts a
   transition, and each slice moves its lines row by row to their new-key
   rows, one row per `RELOC_PERIOD` demand accesses, through 16 relocation
@@ -113,6 +119,5 @@ measurement or formal proof has been run yet.
 ## Known issues
 
 Every known issue, missed target and feature not yet built is listed, a line
-and a reason each, in `dv/known_issues.list`. The main ones are that the
-decoupled build and the maintenance engine are not built yet, so only the
-skewed build ships and every maintenance start is refused.
+and a reason each, in `dv/known_issues.list`. The main one is that the
+maintenance engine is not built yet, so every maintenance start is refused.
