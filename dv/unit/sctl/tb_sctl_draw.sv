@@ -122,6 +122,7 @@ module tb_sctl_draw_harness #(
   int seq_commits[ENTRIES];
   int seq_offered[ENTRIES];
   bit seq_returned[ENTRIES];  // offered to an op that did not commit
+  int seq_gap = 0;  // lowest entry neither committed nor returned
 
   int rand_commits[ENTRIES];
   int seq_total = 0;
@@ -347,10 +348,9 @@ module tb_sctl_draw_harness #(
     if (s8_kind == OP_DRAW && s8_commit) begin
       last_take = cycle;
       if (s8_seq) begin
-        for (int e = 0; e < s8_entry; e++) begin
-          if (seq_commits[e] == 0 && !seq_returned[e])
-            fail($sformatf("sequential entry %0d committed before entry %0d", s8_entry, e));
-        end
+        while (seq_gap < ENTRIES && (seq_commits[seq_gap] != 0 || seq_returned[seq_gap])) seq_gap++;
+        if (s8_entry > seq_gap)
+          fail($sformatf("sequential entry %0d committed before entry %0d", s8_entry, seq_gap));
         seq_commits[s8_entry]++;
         seq_total++;
       end else begin
@@ -479,6 +479,13 @@ module tb_sctl_draw_held;
   tb_sctl_draw_harness #(
       .DENT_W(7),
       .TEST  ("held")
+  ) u_harness ();
+endmodule
+
+module tb_sctl_draw_full;
+  tb_sctl_draw_harness #(
+      .DENT_W(14),
+      .TEST  ("seq")
   ) u_harness ();
 endmodule
 
