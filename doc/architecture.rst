@@ -50,11 +50,11 @@ Units
      - Yes. Both key slots are built, and the next-key slot is used only
        during transitions.
    * - Slice control (tag pipeline, hazards, MSHRs, victim selection)
-     - ``bslc_sctl_*``
-     - Yes, skewed build.
+     - ``bslc_sctl`` (skewed), ``bslc_sctl_dec`` (decoupled), ``bslc_sctl_*``
+     - Yes, both builds.
    * - Slice data (data array, data pipeline, fill and writeback)
      - ``bslc_sdat_*``
-     - Yes, skewed build.
+     - Yes, both builds. The swap buffer is built in the skewed build only.
    * - Downstream multiplexer
      - ``bslc_dnmux``
      - Yes.
@@ -67,11 +67,15 @@ Units
        ``bslc_regs_cnt``, ``bslc_regs_mnt``
      - Yes.
    * - Rekey and relocation engine
-     - ``bslc_sctl_reloc``, ``bslc_sdat_swap``
-     - Yes, skewed build.
+     - ``bslc_sctl_reloc``, ``bslc_sdat_swap`` (skewed),
+       ``bslc_sctl_dec_reloc`` (decoupled)
+     - Yes, both builds.
    * - Decoupled arrays, global eviction, data-location locks
-     - 
-     - Not yet.
+     - ``bslc_sctl_dec``, ``bslc_sctl_rptr``, ``bslc_sctl_draw``,
+       ``bslc_sctl_dlock``, ``bslc_sctl_dec_lookup``,
+       ``bslc_sctl_dec_decide``, ``bslc_sctl_dec_reloc``
+     - Built, linted and elaborated. See the test README for what runs on
+       this build.
    * - Maintenance engine
      - ``bslc_sctl_mnt``, ``bslc_sctl_decide_mnt``, ``bslc_regs_mnt``
      - Yes, skewed build.
@@ -309,6 +313,62 @@ The arrays are the only part that differs between the builds.
   latency is two cycles and no path runs from a RAM through logic into
   another RAM.
 
+Decoupled slice control
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoupled build replaces ``bslc_sctl`` by ``bslc_sctl_dec``, which has
+the same ports. Both are instantiated as ``u_sctl`` in ``bslc_slice``. The
+choice is made by the define ``BSLC_DECOUPLED`` of the decoupled file list
+rather than by a generate block, because a generate block would add a scope
+to the instance path that the testbench uses for the arrays. The ``BUILD``
+parameter must match the file list, since the register block reports it.
+
+The control top holds the key slots, the epoch view, the tag clear after
+reset, the 24 tag banks with their owner records and the reverse-pointer
+array. The issue stage, the tag pipeline, the MSHRs, the writeback-tracker
+table, the retry FIFO, the poisoned-line table and the data-op queue are the
+skewed units, extended under their ``BUILD`` parameter.
+
+* Bank ``b`` holds way ``b % 12`` of skew ``b / 12``. All twelve banks of a
+  skew are read at the row of that skew. A bank is written at the row that
+  the commit gives it, which is the row its skew read except for the source
+  of a move, which is written at its captured row.
+* Each tag bank keeps an owner record (valid bit and partition) beside its
+  entries, as in the skewed build, so that occupancy stays exact when an
+  entry is later found uncorrectable.
+* The clear after reset writes the all-zero code word into every row of the
+  24 tag banks and their owner records, in ``ROWS`` cycles.
+* The reverse-pointer array (``u_rptr_ram``, ``16 * ROWS`` words of 22 bits)
+  sits behind ``bslc_ram_1r1w``. It is not cleared after reset. The
+  sequential draw hands out every data entry once, and that entry's first
+  commit writes its pointer, before any evict pass can read one.
+* One keyed generator gives the victim rank byte, the skew tie bit and the
+  random draw from separate bits.
+
+The tag pipeline is ``bslc_sctl_pipe`` in both builds.
+
+* The IDF runs one lane per key slot and gives two rows, one per skew. The
+  rows are compared with ``P`` and ``P + 1`` at I3 from two registered
+  pointer copies, one per skew, and selected at S4 as in the skewed build.
+* An evict pass reads ``RPA[D]`` at I1. The word leaves the RAM's output
+  register at I3, where it is decoded and corrected, and it travels with the
+  op to S7. The pass reads fixed rows: the owner's row in the owner's skew
+  and its own row in the other skew. When the pointer is invalid or
+  uncorrectable, it reads its own row in both skews, since it may then
+  rewrite its own entry with a new draw.
+* A row capture reads its captured row in both skews. A destination pass
+  reads the line's rows, and its source row is an extra write location.
+* RAW is checked per skew, which is the same as per bank, since the twelve
+  banks of a skew share a row. An op at S4 also waits while an older move at
+  S5 to S7 has its source row in that skew.
+* A commit writes at most one reverse pointer, encoded at S8.
+
+In the data half only the swap buffer is left out, since no data moves in
+this build. The data side reports every victim read that it retires, and
+control releases the oldest victim entry held in its table on each report.
+Victim reads are counted at retire rather than at issue because a refetch
+squash can issue one twice.
+
 Tag pipeline
 ~~~~~~~~~~~~
 
@@ -373,6 +433,82 @@ commit in arrival order, and data ops for one location execute in commit
 order. Unloaded, a line request becomes a data op 10 cycles after its
 crossbar request.
 
+Decoupled lookup and decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the decoupled build S7 gets 24 tag entries, the twelve ways of each skew
+at that skew's row, and an evict pass also brings the reverse pointer that
+it read at I1 and decoded by I3. As in the skewed build the decision runs on
+the stored bits, and the 24 SECDED decoders feed only the repair write and
+the replay flag.
+
+These run side by side at S7, and none of them waits for another (BU-8):
+
+* 24 raw compares of valid, tag and epoch, and the hit entry with its
+  forward pointer through a one-hot AND-OR;
+* two popcounts of the invalid unlocked tags, one per skew, and a way draw
+  in each skew from the same random byte, so the skew compare and the tie
+  bit only select between two finished draws;
+* one victim draw over the 24 banks, for a fallback, an over-cap fill or a
+  destination pass;
+* the owner check of an evict pass, 24 compares of the forward pointers with
+  the pass's data entry, masked by the one bank that the pointer names;
+* the held-entry vector, which marks the banks whose forward pointer an MSHR
+  with a pending evict pass holds (including the allocation at S8). It
+  removes those tags from the victim pool and abandons a capture that would
+  take one (LE-4).
+
+Line and location locks are compared at S6 and registered, as in the skewed
+build. The forward pointer of a hit exists only in the tag register, so its
+compare with the data entries of MSHRs and trackers runs at S7 next to the
+decision and is registered. A hit that it finds held is dropped at S8 and
+pushed to the retry FIFO with that holder, in the same way as a replay after
+a tag error. The flag is a register and gates only write enables, queue
+pushes and counts, so no path runs from a RAM through the compare into
+another RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Op at S8
+     - Commit
+   * - Hit
+     - Data op at the forward pointer. A write sets the dirty bit.
+   * - Miss, invalid tag, sequential draw
+     - New tag with the drawn entry, fetch or full-line write, reverse
+       pointer of the entry. The entry has no owner.
+   * - Miss, invalid tag, random draw ``D``
+     - New tag with ``D`` and an MSHR with its evict pass pending, also for
+       a full-line write. A partial write loads the merge buffer. The fetch,
+       the full-line write and the reverse pointer wait for the pass.
+   * - Miss, fallback or over cap
+     - The victim is replaced and its entry reused. A dirty victim's read is
+       queued ahead of the fill ops. The reverse pointer is rewritten.
+   * - Evict pass
+     - The owner is invalidated and a dirty owner's read of ``D`` is queued
+       ahead of the released fetch or full-line write. ``RPA[D]`` names the
+       MSHR's own location. A full-line write frees its MSHR here.
+   * - Evict pass, uncorrectable pointer
+     - The own tag takes a new draw ``D'`` and the MSHR sends a pass for it.
+       Without a ready entry the pass goes again.
+   * - Row capture
+     - Trackers take the valid current-key entries, and ``P`` steps. An
+       abandoned capture changes nothing.
+   * - Destination pass
+     - The destination takes the tag with the same forward pointer, dirty
+       when the tracker's flag is set. The source is cleared at its captured
+       row and the reverse pointer rewritten. The tracker is freed.
+   * - Write to a line in motion
+     - Data op in place at the tracker's entry, and the tracker's dirty flag
+       is set. The tag is not written.
+
+Each bank is written at the row its skew read, except the source of a move,
+which is written at its captured row. The owner record of that location is
+taken from the moving line, since it was not read. A commit writes at most
+one reverse pointer. A replay after a tag error writes only the repairs, at
+the rows that were read.
+
 Hazards
 ~~~~~~~
 
@@ -381,7 +517,8 @@ Hazards
   edge at which an op leaving S4 would read, so S5 to S7 is the whole
   window. The wait is at most three cycles, and only older ops move during
   it. Because rows differ per bank, the check is per bank, not per set. In
-  this build every op may write.
+  this build every op may write. In the decoupled build the check is per
+  skew and also covers the source row of a move.
 * Locks. MSHRs, writeback trackers and relocation trackers hold locks. An
   MSHR holds a line address and, when it installs the line, a location
   (bank, row). A writeback tracker holds a line address only. In the
@@ -614,6 +751,47 @@ candidate is drawn alike to within 1/256 and no divider is needed.
   candidates when one exists. The occupancy count is sampled at S6 and
   registered for S7, so it can be up to two commits stale.
 
+Data-entry draw
+~~~~~~~~~~~~~~~
+
+In the decoupled build the draw unit (``bslc_sctl_draw``) keeps four checked
+data entries ready for the S7 decision and offers one of them in every cycle.
+
+* After reset a pointer hands out entries 0, 1, 2 and so on until it wraps.
+  Such an entry has no owner, so it is offered with a sequential flag and
+  its miss commits without an evict pass. The reverse-pointer array is not
+  cleared after reset. Every entry therefore passes the pointer exactly once,
+  and its first commit writes its reverse pointer before any evict pass can
+  read it.
+* After the wrap a candidate is taken from the keyed generator, from the
+  bits above those that the S7 decision uses.
+* One candidate is checked per cycle, from registers into the ready slots.
+  It is compared with the data entries of the installing MSHRs, of the victim
+  reads that have not yet retired and of the busy relocation trackers, with
+  the entries that the op at S8 takes in the same cycle, and with the
+  entries already waiting. A held random candidate is dropped and the next
+  one is drawn. A sequential candidate is never dropped.
+* The waiting entries are compared in every cycle with what the op at S8
+  takes (its MSHR's entry, a victim's entry handed to a writeback tracker,
+  and the entries of a row capture). A match leaves its slot and is not
+  offered in that cycle.
+* An entry leaves its slot only when the op that was offered it commits
+  with it at S8, so a retried or replayed miss loses nothing. In the cycle of
+  that commit the entry is not offered to the op behind. Four slots let
+  misses commit back to back.
+* Sequential entries are offered ahead of random ones and the oldest
+  waiting entry first. The first pass therefore hands the entries out in
+  order, except that an entry whose miss did not commit can follow the ones
+  behind it, and every sequential entry has been offered before the first
+  random one.
+* When no checked entry is ready, the miss goes to the retry FIFO with the
+  holder NONE and replays at once.
+
+The data entries of victim reads are kept in control in commit order. Each
+committed victim read adds its entry, and each victim read that the data
+side retires releases the oldest, because victim reads retire in commit
+order.
+
 Rekey and relocation
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -680,6 +858,71 @@ trackers are free. The epoch parity then flips and the key port opens again.
 
 The swap buffer follows the reference study (Section IV-B, CEASER-S-specific
 Implementation).
+
+Relocation in the decoupled build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bslc_sctl_dec_reloc`` keeps the debt, the overdue priority, the stop of
+row ``r`` and the wait of the skewed engine. What changes is that only the
+tag moves, so a tracker is done when its destination pass commits. The
+commits themselves are in the table of the decoupled decision above.
+
+* Trackers. There are 24, one per bank. The capture reads row ``r`` in both
+  skews and gives every valid old-epoch entry to the tracker of its bank,
+  which records its tag, partition, dirty bit and forward pointer.
+* Dropped capture (LE-4). The decision drops the capture at S8 when one of
+  the captured entries is owed an evict pass by an MSHR, using the
+  held-entry vector of S7. A dropped capture takes no tracker and leaves
+  ``P`` where it is. The engine then copies the evict-pending vector of the
+  MSHRs and issues the capture again, after the usual wait, once every pass
+  in that copy has committed. The copy holds the MSHRs that blocked the
+  capture and possibly others, which saves keeping their numbers. Each of
+  those passes commits on its own, so the wait ends.
+* Draw recheck. The draw unit removes the captured forward pointers from its
+  ready entries in the capture's S8, so no miss behind the capture is handed
+  an entry of a line in motion.
+* Move. Each captured line takes one destination pass, a lookup of its tag
+  under the new pointer, which carries the tracker's data entry and its
+  source location ``{skew, way, row}`` in the op. A pass that finds no
+  candidate is issued again by its tracker. The tracker is released in the
+  commit of its pass, and nothing is left for the data side to do, since
+  there is no swap buffer and no destination write.
+* Locks. From the capture to the move commit a tracker holds its line, its
+  source location and its data entry. There is no destination lock. The
+  line and source compares run at S6 and are registered for S7, and since
+  all busy trackers come from one capture each skew needs one row compare.
+  The stop compares the two S6 rows with ``P`` in the same way. The data
+  entries go out as vectors to the data-location compare and the draw.
+* Writes in motion (LE-7). A write that meets a tracker's line lock runs in
+  place at the line's data entry and is acknowledged there. Its commit sets
+  the tracker's dirty flag, which the destination pass reads at S7. A write
+  just ahead of the pass is never missed, because the two look up the same
+  rows and the RAW wait keeps them three cycles apart. A read that meets the
+  line lock waits in the retry FIFO with the tracker as its holder and
+  replays once the tracker is released.
+* Pause. ``mnt_reloc_pause`` holds relocation at a row boundary. A capture
+  already issued runs to its commit or its drop, and its trackers finish
+  their moves. No capture starts while the pause is seen, and once none is
+  in flight the stop falls too, so demand fills are not kept out of row
+  ``P`` for the length of a walk. The debt stops at two rows while paused,
+  so the catch-up after a walk takes no more slots ahead of demand than an
+  ordinary overdue row. ``reloc_paused`` rises from a flop once no capture
+  is in flight and every tracker is free. The maintenance engine is not
+  built, so the input is tied low in this build.
+
+A row costs one capture and at most 24 destination passes in the tag
+pipeline, and a dropped capture one slot more. Relocation adds no data ops
+in this build.
+
+The engine has a unit test of its own (``sctl_dec_reloc``,
+``sctl_dec_reloc_s2`` and ``sctl_dec_reloc_rows64`` in the test list). Its
+bench drives the S0 grants and the S8 commits, and keeps a model of the
+rows, the trackers, the owed evict passes and the pointer. It checks every
+cycle the pointer, the overdue flag, the tracker state and locks, the
+registered compares and the paused flag, and at each grant that a capture
+waited for the owed passes, the pause and the wait. It also plants drops
+behind a draw or a redraw at S8, retried and dropped captures together,
+failed passes and writes in motion.
 
 Maintenance engine
 ~~~~~~~~~~~~~~~~~~

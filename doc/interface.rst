@@ -39,8 +39,9 @@ the organization of the slice arrays, and nothing else differs at the ports.
      - 0
      - 0 selects the skewed build (16 way banks of ``ROWS`` rows per slice).
        1 selects the decoupled build (two skews of 12 tag ways, 24,576 tags
-       for 16,384 data entries per slice at full size). The decoupled build
-       is not yet available.
+       for 16,384 data entries per slice at full size). Each build is read
+       from its own file list, ``rtl/bslc_skewed.f`` or
+       ``rtl/bslc_decoupled.f``, and ``BUILD`` must match the list.
    * - ``ROWS``
      - 1024
      - Rows per tag bank, a power of two up to 1,024. A slice holds
@@ -626,9 +627,12 @@ in bank ``b`` uses
 Rows below ``P`` have been relocated. ``P`` starts at 0 when the transition
 starts and steps by one row at a time, one row per ``RELOC_PERIOD`` demand
 line requests that reach the slice, so a slice without traffic does not move
-its pointer. A tag entry records in its epoch bit the slot whose key produced
-its row. When the transition ends the next key
-becomes current, ``STATUS.EPOCH`` flips and ``P`` no longer applies.
+its pointer. In the decoupled build a row whose capture is dropped, as
+`Protocol model findings`_ states, is relocated once the evict passes owed
+at the drop have committed. ``P`` can then fall behind that rate for as long
+as they take, and the rows owed are kept. A tag entry records in its epoch
+bit the slot whose key produced its row. When the transition ends the next
+key becomes current, ``STATUS.EPOCH`` flips and ``P`` no longer applies.
 
 A line can sit only at the row of its bank that a lookup of its address
 would use. A residency check rebuilds the line address of a valid entry from
@@ -648,6 +652,16 @@ In the skewed build the data of the line in bank ``b`` at row ``r`` is data
 entry ``d = {b[3:0], r[ROW_W-1:0]}``. In the decoupled build a tag entry
 carries a 14-bit forward pointer to its data entry, and the reverse-pointer
 array maps each data entry back to its tag.
+
+Once the block is idle, the two pointers of the decoupled build are
+inverses over the valid tag entries. Each valid tag entry points at a data
+entry below ``16 * ROWS`` that no other valid tag entry of the slice points
+at, and that entry's reverse pointer is valid and names the tag entry by
+skew, row and way. A reverse pointer may also name a location whose tag
+entry is invalid or points elsewhere. The array is not cleared at reset, and
+an invalidation leaves the pointer in place. The one exception to the rule
+is a reverse pointer left with an uncorrectable error, which stays until its
+owner is replaced through its tag or moved.
 
 Index derivation function
 -------------------------
@@ -1054,13 +1068,39 @@ hold none of its lines. A cap reserves nothing, so fills of other partitions
 can take the capped partition below its cap. A request whose candidates are
 all held waits and retries.
 
-In the decoupled build a fill takes an invalid unlocked tag in the skew that
-has more of them (a random skew on a tie). Its data entry is drawn at random
-over the whole slice, except that entries are handed out in order after
-reset until the first wrap. An entry held by an operation in flight is not
-used. The line that owns the drawn entry is evicted, and written back if
-dirty. When neither skew has an invalid tag, a random tag of the two rows is
-evicted and its data entry is reused.
+In the decoupled build the candidates are the 24 tag locations of the two
+rows of the request (12 ways in each skew), and the data entry is chosen
+apart from the tag.
+
+* A fill takes an invalid candidate when there is one. It goes to the skew
+  with more invalid candidates (a random skew on a tie) and to a random
+  invalid way there. Its data entry is drawn over the whole slice. After
+  reset the entries are handed out in order until the first wrap, and after
+  that at random. An entry held by an operation in flight is never drawn.
+  MSHRs, relocation trackers and writebacks whose data has not yet been read
+  from the entry hold entries. When no entry is ready the request waits and
+  retries.
+* The owner of a drawn entry is the tag location that its reverse pointer
+  names, but only when the pointer is valid, that tag entry is valid and
+  points back at the entry, and it is not the location that the fill has
+  just written. The owner is invalidated and written back if dirty before
+  the fill writes the entry, and the reverse pointer then names the new
+  line. An entry without an owner is used as it is.
+* When neither skew has an invalid candidate, the fill replaces a random
+  valid candidate and reuses its data entry. A candidate whose entry has been
+  drawn by another fill and still waits for its owner's eviction is not
+  used.
+* An over-cap partition replaces one of its own valid candidates of the two
+  rows, and reuses its data entry, whenever it has one, even while invalid
+  candidates exist. Otherwise it follows the rules above.
+* An uncorrectable tag error invalidates the entry and leaves its data
+  entry without a valid owner. The entry is reclaimed when it is next drawn,
+  because the owner check fails.
+* A relocation move keeps the data entry of the line and only rewrites the
+  tag and the reverse pointer. A write to a line in motion is applied in
+  place at its data entry and is acknowledged without waiting, and the moved
+  line is dirty when it was dirty or took such a write. A read of a line in
+  motion waits until the move has committed.
 
 The reference model cannot predict the chosen way. It accepts any choice
 that the rules above allow, and checks the result through the residency
@@ -1133,10 +1173,12 @@ model must accept both.
    * - Same-ID transactions of one port, one cacheable and one pass-through
      - The responses still leave in ID order.
    * - A write to a line that relocation is moving
-     - Acknowledged without waiting and merged into the moving line. After
-       the move the line holds every acknowledged write in order. A read of
-       a line in motion waits until the move ends. The outcome is the same
-       as without the move.
+     - Acknowledged without waiting. In the skewed build it is merged into
+       the moving line, and in the decoupled build it is applied at the
+       line's data entry, which the move keeps. After the move the line
+       holds every acknowledged write in order. A read of a line in motion
+       waits until the move ends. The outcome is the same as without the
+       move.
    * - A lookup during a transition
      - Finds the line under whichever key placed it. A line is resident at
        most once over both keys.
@@ -1452,7 +1494,7 @@ and they are given because the outcomes above depend on them.
 * Requests from one port to one line commit at the slice in the order the
   port issued them.
 
-These concern relocation.
+These concern relocation in the skewed build.
 
 * A relocation tracker locks its line from capture to its destination-pass
   commit, the source location for the same time, and the destination
@@ -1477,6 +1519,26 @@ These concern relocation.
   MSHR holds a location in the row.
 * A transition ends when the pointer has passed the last row and every
   relocation tracker is free.
+
+The decoupled build has no swap buffer, because a move keeps the data entry
+of its line. A tracker holds its line and its data entry from the capture to
+its destination-pass commit, and is then free. A write that meets the line
+lock is applied in place at the data entry and acknowledged as a write hit.
+CE-7 and CE-8 cannot occur there, since no destination write exists.
+The decoupled build also keeps to these rules.
+
+* There are 24 relocation trackers, one per tag bank, and the capture reads
+  its row in both skews.
+* A row capture is dropped at its S8 when the data entry of a captured entry
+  is still owed an evict pass by an MSHR, counting the entry drawn by the op
+  one ahead at S8 (LE-4 in the design review). A dropped capture takes no
+  tracker and leaves ``P`` unchanged.
+* A dropped capture is issued again once every evict pass owed at the drop
+  has committed, with the wait before a capture counted afresh.
+* A write that meets the line lock sets the tracker's dirty flag, and the
+  destination tag is dirty when the source was dirty or such a write took
+  place. A read that meets it waits in the retry FIFO with the tracker as
+  its holder until the destination-pass commit.
 
 Registers
 ---------
@@ -1862,6 +1924,7 @@ operation completes. Completion and the share of the slice are given in
 
 Each slice reports array errors on two channels, one for its tag side and
 one for its data side, and each channel reports at most one error per cycle.
+Reverse-pointer errors are reported on the tag side's channel.
 Up to eight errors can therefore arrive in one cycle. ``ECC_CORR`` and
 ``ECC_UNCORR`` step by the number of correctable and uncorrectable errors
 reported in the cycle, and saturate. A clean line refetched after an
@@ -1918,11 +1981,12 @@ relocation and maintenance lookups are not counted.
 over the four slices. The counters follow each tag write within a few
 cycles, and once the block is idle they equal the lines they count.
 
-Registers of the skewed build
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Registers by build
+~~~~~~~~~~~~~~~~~~
 
-Only the skewed build exists, so ``BUILD.DECOUPLED`` reads 0 and
-``ECC_INFO.ARRAY`` never reads 2.
+``BUILD.DECOUPLED`` reads 1 in the decoupled build and 0 in the skewed
+build. In the skewed build ``ECC_INFO.ARRAY`` never reads 2, since that build
+has no reverse pointers.
 
 Errors
 ------
@@ -2037,11 +2101,14 @@ for those registers.
        its source read is treated as dirty, so its failing words are
        poisoned instead.
    * - Reverse pointer, correctable
-     - The corrected pointer is used and written back.
+     - The corrected pointer is used for the owner check, and the same fill
+       rewrites it. ``ECC_CORR`` status is set.
    * - Reverse pointer, uncorrectable
-     - The data entry is not used for this fill and another is drawn. The
-       pointer is rewritten when its owner is next replaced through its tag.
-       ``ECC_UNCORR`` status is set.
+     - The data entry is not used for this fill, and the tag just written
+       for the fill takes another drawn entry. The old entry stays with its
+       unknown owner, and its pointer is rewritten when that owner is next
+       replaced through its tag or moved. Nothing is lost, so the lost-data
+       flag is not set. ``ECC_UNCORR`` status is set.
 
 A poisoned word decodes as uncorrectable. It returns SLVERR each time it is
 read, and every detection is counted and offered to the log. Clean
@@ -2056,7 +2123,14 @@ record. When an uncorrectable entry is invalidated, the counter of the owner
 recorded for it is decremented, so the counters stay equal to the lines they
 count.
 
-Reverse pointers exist only in the decoupled build.
+Reverse pointers exist only in the decoupled build. A pointer is read only
+for the owner check of a drawn entry, and each such read that finds an error
+is reported, with ``ECC_LOC`` holding the data entry and ``LINE_VALID`` at 0.
+A relocation move, a fill that reuses a victim's entry and a fill with an
+entry handed out in order write the pointer without reading it, so an error
+in the old word is replaced unseen. When one
+lookup finds a tag error and a reverse-pointer error, the tag error is
+reported and the lookup is repeated, which reads the pointer again.
 
 Poisoned-line table
 ~~~~~~~~~~~~~~~~~~~

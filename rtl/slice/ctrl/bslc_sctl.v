@@ -1,6 +1,6 @@
 // Slice control for the skewed build: tag pipeline, hazards, MSHRs and retries.
 module bslc_sctl #(
-    // Only the skewed build exists so far, so BUILD selects nothing yet.
+    // The decoupled build has a control of its own, so BUILD selects nothing here.
     /* verilator lint_off UNUSEDPARAM */
     parameter BUILD       = 0,
     /* verilator lint_on UNUSEDPARAM */
@@ -76,6 +76,10 @@ module bslc_sctl #(
     input               sdat_wbt_credit,
     input [   WBTS-1:0] sdat_wbt_valid,
     input [WBTS*32-1:0] sdat_wbt_tag,
+    // Victim reads lock no data entry in this build.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input               sdat_victim_retire,
+    /* verilator lint_on UNUSEDSIGNAL */
     input               sdat_poison_add,
     input [       31:0] sdat_poison_tag,
     input               sdat_reloc_done,
@@ -308,6 +312,14 @@ module bslc_sctl #(
       .mnt_row           (mnt_row),
       .mnt_bank          (mnt_bank),
       .mnt_data          (mnt_data),
+      .mshr_pass_sub     (SCTL_PASS_INVAL),
+      .mshr_pass_dent    (14'd0),
+      .mshr_pass_aux     (15'd0),
+      .mshr_pass_reqw    (48'd0),
+      .mshr_pass_wslot   (5'd0),
+      .mshr_pass_wfull   (1'b0),
+      .reloc_dent        (14'd0),
+      .reloc_aux         (15'd0),
       .mshr_ret_s8       (sctl_mshr_ret_s8),
       .wbt_ret_s8        (sctl_wbt_ret_s8),
       .dop_ret_s8        (sctl_dop_ret_s8),
@@ -342,7 +354,14 @@ module bslc_sctl #(
   wire [ SCTL_PTR_W-1:0] reloc_ptr;
   wire [ SCTL_PTR_W-1:0] reloc_ptr_next;
 
+  // The reverse-pointer ports of the pipeline serve the decoupled build only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SCTL_OP_W-1:0] sctl_op_i1;
+  wire [SCTL_RPI_W-1:0] sctl_rptr_s7;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bslc_sctl_pipe #(
+      .BUILD(BSLC_BUILD_SKEWED),
       .ROW_W(ROW_W)
   ) u_pipe (
       .clk            (clk),
@@ -355,6 +374,9 @@ module bslc_sctl #(
       .kc_epoch       (sctl_epoch_q),
       .kc_trans_active(sctl_trans_q),
       .reloc_ptr_next (reloc_ptr_next),
+      .op_i1          (sctl_op_i1),
+      .rptr_i3        ({SCTL_RPI_W{1'b0}}),
+      .rptr_s7        (sctl_rptr_s7),
       .v_i1           (sctl_v_i1),
       .v_i2           (sctl_v_i2),
       .v_i3           (sctl_v_i3),
@@ -563,6 +585,16 @@ module bslc_sctl #(
   wire               mnt_poison_sweep;
   wire [        7:0] mnt_poison_sweep_vec;
 
+  // The data-entry ports of the MSHRs and trackers serve the decoupled build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          85:0] sctl_dent_unused;
+  wire [     MSHRS-1:0] sctl_mshr_dent_lock_unused;
+  wire [     MSHRS-1:0] sctl_mshr_evict_unused;
+  wire [  MSHRS*14-1:0] sctl_mshr_dent_unused;
+  wire [      WBTS-1:0] sctl_wbt_dent_lock_unused;
+  wire [   WBTS*14-1:0] sctl_wbt_dent_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Only an allocating S8 op keeps its pick from the S7 op. A pass or a
   // relocation op holds no MSHR credit, and its pick can be the one MSHR
   // left for the miss behind it.
@@ -581,6 +613,13 @@ module bslc_sctl #(
       .mshr_pass_release   (sctl_inval_release_s8),
       .mshr_pass_idx_s8    (sctl_ref_s8),
       .mshr_pass_again     (sctl_inval_again_s8),
+      .mshr_alloc_bank     (5'd0),
+      .mshr_alloc_dent     (14'd0),
+      .mshr_alloc_evict    (1'b0),
+      .mshr_alloc_op       (54'd0),
+      .mshr_evict_done     (1'b0),
+      .mshr_evict_redraw   (1'b0),
+      .mshr_redraw_dent    (14'd0),
       .sdat_mshr_done      (sdat_mshr_done),
       .sdat_mshr_done_idx  (sdat_mshr_done_idx),
       .sdat_mshr_done_resp (sdat_mshr_done_resp),
@@ -588,6 +627,12 @@ module bslc_sctl #(
       .mshr_pass_idx       (mshr_pass_idx),
       .mshr_pass_line      (mshr_pass_line),
       .mshr_pass_take      (sctl_take_mshr_pass),
+      .mshr_pass_sub       (sctl_dent_unused[2:0]),
+      .mshr_pass_dent      (sctl_dent_unused[16:3]),
+      .mshr_pass_aux       (sctl_dent_unused[31:17]),
+      .mshr_pass_reqw      (sctl_dent_unused[79:32]),
+      .mshr_pass_wslot     (sctl_dent_unused[84:80]),
+      .mshr_pass_wfull     (sctl_dent_unused[85]),
       .mshr_cmp_tag_s6     (sctl_tag_s6),
       .mshr_cmp_rows_s6    (sctl_rows_s6),
       .mshr_line_match_s7  (mshr_line_match_s7),
@@ -601,7 +646,10 @@ module bslc_sctl #(
       .mshr_row_busy       (mshr_row_busy),
       .mshr_valid          (mshr_valid),
       .mshr_gen            (mshr_gen),
-      .mshr_release_count  (mshr_release_count)
+      .mshr_release_count  (mshr_release_count),
+      .mshr_dent_lock      (sctl_mshr_dent_lock_unused),
+      .mshr_evict_pending  (sctl_mshr_evict_unused),
+      .mshr_dent           (sctl_mshr_dent_unused)
   );
 
   bslc_sctl_wbt #(
@@ -620,7 +668,12 @@ module bslc_sctl #(
       .wbt_pass_line (wbt_pass_line),
       .wbt_pass_take (sctl_take_wbt_pass),
       .wbt_pass_again(sctl_wbt_again_s8),
-      .wbt_pass_idx_s8(sctl_ref_s8)
+      .wbt_pass_idx_s8(sctl_ref_s8),
+      .wbt_dlock_set  (1'b0),
+      .wbt_dlock_dent (14'd0),
+      .wbt_dlock_issue(1'b0),
+      .wbt_dent_lock  (sctl_wbt_dent_lock_unused),
+      .wbt_dent       (sctl_wbt_dent_unused)
   );
 
   assign sctl_wbt_release     = sctl_wbt_release_s8;
