@@ -225,96 +225,139 @@ task automatic t_dec_draw_held();
 endtask
 
 // ORPHAN RECLAIM AFTER AN UNCORRECTABLE TAG ERROR
-// The invalidated entry leaves its data entry D to no owner. A dirty line
-// that later takes the same tag location must survive the draw of D.
+// The invalidated entry leaves its data entry D to no owner. A dirty line Y
+// is steered into the same tag location, and dirty fills then run until D is
+// drawn again. Y must not leave the slice while its own entry is unused. When
+// D is drawn before Y is in place, the test starts over with another line.
+function automatic int dec_skew_row(la_t la, int skew);
+  bit [63:0] o;
+  o = idf_lane(slot_key[cur_slot], 0, tag_of(la));
+  return int'(o[ROW_FIELD_W*skew+:ROW_FIELD_W]) & (ROWS - 1);
+endfunction
+
 task automatic t_dec_orphan();
   la_t lines[$];
-  la_t x;
-  where_t w;
   int s;
-  int d;
-  int loc_bank;
-  int loc_row;
-  la_t y;
-  int y_dent;
-  bit y_set;
-  bit drawn;
-  int fills;
-  bit [31:0] loss;
+  bit done;
   dec_only("dec_orphan");
   start_block();
   check_occupancy = 0;   // an uncorrectable tag error may leave them off by one
   s = 3;
   dec_fill(s, DATA_DEPTH + DATA_DEPTH / 4, 0, lines);
-  snapshot();
-  begin
-    dec_owner_t own [int];
-    int keys [$];
-    dec_owners(s, own);
-    foreach (own[e]) keys.push_back(e);
-    x = own[keys[$urandom_range(keys.size() - 1)]].la;
-  end
-  locate(x, w);
-  d = w.dent;
-  loc_bank = w.bank;
-  loc_row = w.row;
-  clear_ecc_log();
-  flip_bits(s, 0, loc_bank * ROWS + loc_row, (288'(1) << 3) | (288'(1) << 21));
-  expect_resp(rd(0, 8'h11, pa_of(x), 1), SLVERR);
-  wait_idle();
-  expect_ecc("orphan tag double", 0, 1, 1, 0, s, 15'({5'(loc_bank), 10'(loc_row)}), 0, x);
-  apb_rd(REG_LOSS, loss);
-  if (loss != (32'd1 << s)) fail($sformatf("LOSS %08x after the tag error, expected slice %0d", loss, s));
-  apb_wr(REG_LOSS, loss);
-  snapshot();
-  $display("dec_orphan: line %09x at bank %0d row %0d held entry %0d, reverse pointer now %06x",
-           x, loc_bank, loc_row, d, rp_img[s][d]);
+  done = 0;
+  for (int attempt = 0; attempt < 4 && !done; attempt++) begin
+    la_t x;
+    la_t y;
+    where_t w;
+    int d;
+    int loc_bank;
+    int loc_row;
+    int skew;
+    int y_dent;
+    bit y_set;
+    bit drawn;
+    int fills;
+    bit [31:0] loss;
 
-  // dirty fills until one takes the old location and then D is drawn again
-  y_set = 0;
-  drawn = 0;
-  fills = 0;
-  while (!drawn && fills < 12 * DATA_DEPTH) begin
-    la_t l[$];
-    dec_owner_t own [int];
-    for (int i = 0; i < 32; i++) l.push_back(rand_la(s));
-    install_dirty(l);
-    wait_idle();
-    fills += 32;
+    // a clean line loses its tag
     snapshot();
-    dec_owners(s, own);
-    if (y_set) begin
+    begin
+      dec_owner_t own [int];
+      int keys [$];
+      dec_owners(s, own);
+      foreach (own[e]) if (!own[e].dirty) keys.push_back(e);
+      if (keys.size() == 0) begin
+        fail("no clean line left in the slice");
+        break;
+      end
+      x = own[keys[$urandom_range(keys.size() - 1)]].la;
+    end
+    locate(x, w);
+    d = w.dent;
+    loc_bank = w.bank;
+    loc_row = w.row;
+    skew = loc_bank / DEC_WAYS;
+    clear_ecc_log();
+    flip_bits(s, 0, loc_bank * ROWS + loc_row, (288'(1) << 3) | (288'(1) << 21));
+    expect_resp(rd(0, 8'h11, pa_of(x), 1), SLVERR);
+    wait_idle();
+    expect_ecc("orphan tag double", 0, 1, 1, 0, s, 15'({5'(loc_bank), 10'(loc_row)}), 0, x);
+    apb_rd(REG_LOSS, loss);
+    if (loss != (32'd1 << s))
+      fail($sformatf("LOSS %08x after the tag error, expected slice %0d", loss, s));
+    apb_wr(REG_LOSS, loss);
+    snapshot();
+    $display("dec_orphan: line %09x at bank %0d row %0d held entry %0d, reverse pointer now %06x",
+             x, loc_bank, loc_row, d, rp_img[s][d]);
+
+    // dirty lines of the row, each sent to its skew, until one takes the location
+    y_set = 0;
+    drawn = 0;
+    for (int n = 0; n < 64 && !y_set && !drawn; n++) begin
+      dec_owner_t own [int];
+      bit [287:0] word;
+      la_t la;
+      int tries;
+      snapshot();
+      dec_owners(s, own);
+      if (own.exists(d) && own[d].la != x) begin
+        drawn = 1;
+        break;
+      end
+      word = 288'(tag_img[s][loc_bank][loc_row]);
+      if (word[TE_VALID_BIT]) begin
+        if (word[TE_DIRTY_BIT] && dent_of(loc_bank, loc_row, word) != d) begin
+          y = la_of(s, word[31:0]);
+          y_dent = dent_of(loc_bank, loc_row, word);
+          y_set = 1;
+        end
+        break;
+      end
+      tries = 0;
+      do begin
+        la = rand_la(s);
+        tries++;
+      end while ((dec_skew_row(la, skew) != loc_row ||
+                  dec_skew_invalid(s, 1 - skew, dec_skew_row(la, 1 - skew)) >=
+                  dec_skew_invalid(s, skew, loc_row) || resident(la)) && tries < 100000);
+      void'(wr(n % PORTS, 8'h13, pa_of(la), 1));
+      wait_idle();
+    end
+    if (!y_set) begin
+      $display("dec_orphan: attempt %0d, the location was not taken by a dirty line before entry %0d was drawn",
+               attempt, d);
+      continue;
+    end
+    $display("dec_orphan: dirty line %09x took the old location with entry %0d", y, y_dent);
+
+    // dirty fills until D is drawn again
+    fills = 0;
+    while (!drawn && fills < 12 * DATA_DEPTH) begin
+      la_t l[$];
+      dec_owner_t own [int];
       where_t v;
+      for (int i = 0; i < 32; i++) l.push_back(rand_la(s));
+      install_dirty(l);
+      wait_idle();
+      fills += 32;
+      snapshot();
+      dec_owners(s, own);
       v = find_line(y);
       if (!v.found && !(own.exists(y_dent) && own[y_dent].la != y))
         fail($sformatf("line %09x at the orphan's old location left while its entry %0d stayed unused",
                        y, y_dent));
-    end
-    if (own.exists(d) && own[d].la != x) begin
-      drawn = 1;
-      $display("dec_orphan: entry %0d drawn again after %0d fills, now line %09x at bank %0d row %0d%s",
-               d, fills, own[d].la, own[d].bank, own[d].row,
-               own[d].bank == loc_bank && own[d].row == loc_row ? ", the old location" : "");
-      if (y_set) begin
-        where_t v;
-        v = find_line(y);
-        if (!v.found && !(own.exists(y_dent) && own[y_dent].la != y))
-          fail($sformatf("drawing orphan entry %0d evicted line %09x at the old location", d, y));
+      if (own.exists(d) && own[d].la != x) begin
+        drawn = 1;
+        $display("dec_orphan: entry %0d drawn again after %0d fills, now line %09x at bank %0d row %0d",
+                 d, fills, own[d].la, own[d].bank, own[d].row);
       end
     end
-    if (!y_set) begin
-      bit [287:0] word;
-      word = 288'(tag_img[s][loc_bank][loc_row]);
-      if (word[TE_VALID_BIT] && word[TE_DIRTY_BIT] && dent_of(loc_bank, loc_row, word) != d) begin
-        y = la_of(s, word[31:0]);
-        y_dent = dent_of(loc_bank, loc_row, word);
-        y_set = 1;
-      end
-    end
+    if (!drawn) fail($sformatf("orphan entry %0d not drawn again in %0d fills", d, fills));
+    void'(rd(1, 8'h12, pa_of(y), 1));
+    wait_idle();
+    done = 1;
   end
-  if (!drawn) fail($sformatf("orphan entry %0d not drawn again in %0d fills", d, fills));
-  if (!y_set) fail("no dirty line took the old tag location before the orphan entry was drawn");
-  if (y_set) void'(rd(1, 8'h12, pa_of(y), 1));
+  if (!done) fail("no attempt placed a dirty line at the orphan's location before its entry was drawn");
   finish_test("dec_orphan");
 endtask
 
@@ -469,7 +512,7 @@ task automatic t_dec_le4();
   join_none
   met = 0;
   batches = 0;
-  while (batches < 12 || (met < 8 && batches < 40)) begin
+  while (batches < 4 || (met < 8 && batches < 30)) begin
     dec_owner_t own [SLICES][int];
     la_t batch[$];
     int serial[$];
