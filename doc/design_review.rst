@@ -180,8 +180,11 @@ Limits, errors and mode changes
      - The row capture is abandoned while a captured entry's data entry is
        locked. The evict pass reads the reverse pointer afresh and checks
        the owner.
-     - Directed, decoupled build: a forced draw of an entry whose owner is in
-       the row being relocated. Not in this build (decoupled build).
+     - Top-level ``dec_le4`` (decoupled build). The draw is keyed and cannot
+       be set from the ports, so every data entry is kept owned while rows
+       are captured under misses, and at least 8 misses must draw an entry
+       whose owner's row was captured while the miss was open. The residency
+       and bijection walks follow. Exists.
    * - LE-5
      - Decoupled build. After a whole-cache invalidate overlapping traffic, a
        sequential free pointer hands out an entry that a new line already
@@ -189,9 +192,10 @@ Limits, errors and mode changes
      - serious
      - The sequential pointer is used only after reset, and every draw
        checks the reverse pointer.
-     - Directed: whole-cache invalidate under traffic, then misses, then the
-       pointer-bijection walk. Not in this build (decoupled build and
-       maintenance).
+     - Top-level ``dec_le5`` (decoupled build): a whole-cache invalidate
+       under read traffic, then misses over the whole cache, then the
+       residency and bijection walks. Exists, and fails until maintenance is
+       built (listed as a known issue).
    * - LE-6
      - A clean's B returns SLVERR. The line stays marked clean, and its good
        data is dropped at the next eviction.
@@ -204,8 +208,9 @@ Limits, errors and mode changes
        buffer has 16 entries.
      - minor
      - The decoupled build writes in place and has 24 relocation trackers.
-     - Relocation test in the decoupled build at full occupancy. Not in
-       this build (decoupled build).
+     - Top-level ``dec_le7`` (decoupled build): every data entry owned, so
+       captured rows hold more than 16 lines, with partial writes and reads
+       of lines in motion and walks inside transitions. Exists.
    * - LE-8
      - The reset key (zero) indexes the cache until the first transition
        ends.
@@ -234,8 +239,8 @@ Budgets
      - serious
      - 1R1W tag banks with one way per bank, so writes are blind and free.
        The evict pass costs one slot, for a load of 0.85.
-     - Top-level ``perf_stream`` in the decoupled build. Not in this build
-       (decoupled build).
+     - Top-level ``perf_stream`` in the decoupled build (test list name
+       ``perf_stream_dec``, target 85%). Exists.
    * - BU-2
      - Skewed relocation. The in-order data queue idles while each
        destination write waits for its source read, 3 to 4 cycles per move.
@@ -294,8 +299,8 @@ Budgets
        pick.
      - note
      - None needed. They run in parallel.
-     - Synthesis timing report of the decoupled build. Not in this build
-       (decoupled build).
+     - Synthesis timing report of the decoupled build, ``make synth`` with
+       the top's ``BUILD`` parameter at 1, run outside CI. Planned.
 
 Protocol model counterexamples
 ------------------------------
