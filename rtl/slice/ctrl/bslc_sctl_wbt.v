@@ -71,6 +71,8 @@ module bslc_sctl_wbt #(
   generate
     if (BUILD == BSLC_BUILD_DECOUPLED) begin : g_dlock
       localparam PTR_W = $clog2(WBTS);
+      localparam [31:0] LAST_WORD = WBTS - 1;
+      localparam [PTR_W-1:0] LAST = LAST_WORD[PTR_W-1:0];
 
       reg [WBTS-1:0] wbt_dlock_valid_q;
       reg [PTR_W-1:0] wbt_dlock_wr_q;
@@ -86,11 +88,11 @@ module bslc_sctl_wbt #(
         end else begin
           if (wbt_dlock_pop) begin
             wbt_dlock_valid_q[wbt_dlock_rd_q] <= 1'b0;
-            wbt_dlock_rd_q <= wbt_dlock_rd_q + 1'b1;
+            wbt_dlock_rd_q <= (wbt_dlock_rd_q == LAST) ? {PTR_W{1'b0}} : wbt_dlock_rd_q + 1'b1;
           end
           if (wbt_dlock_set) begin
             wbt_dlock_valid_q[wbt_dlock_wr_q] <= 1'b1;
-            wbt_dlock_wr_q <= wbt_dlock_wr_q + 1'b1;
+            wbt_dlock_wr_q <= (wbt_dlock_wr_q == LAST) ? {PTR_W{1'b0}} : wbt_dlock_wr_q + 1'b1;
           end
         end
       end
