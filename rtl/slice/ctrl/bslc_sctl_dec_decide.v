@@ -177,7 +177,6 @@ module bslc_sctl_dec_decide #(
   // TAG CHECK
   wire [BANKS*TE_W-1:0] lk_ent;
   wire [BANKS*TE_W-1:0] lk_corr;
-  wire [BANKS-1:0] lk_ent_valid;
   wire [BANKS-1:0] lk_ecc_single;
   wire [BANKS-1:0] lk_ecc_double;
   wire [BANKS*7-1:0] lk_syndrome;
@@ -188,6 +187,7 @@ module bslc_sctl_dec_decide #(
   wire lk_fill_any;
   wire lk_use_own;
   wire lk_vic_any;
+  wire lk_vic_held;
   wire [BANKS-1:0] lk_vic_vec;
   wire lk_any_unlocked;
   wire [BANKS-1:0] lk_pick_vec;
@@ -225,7 +225,6 @@ module bslc_sctl_dec_decide #(
       .prng_bits       (prng_bits),
       .lk_ent          (lk_ent),
       .lk_corr         (lk_corr),
-      .lk_ent_valid    (lk_ent_valid),
       .lk_ecc_single   (lk_ecc_single),
       .lk_ecc_double   (lk_ecc_double),
       .lk_syndrome     (lk_syndrome),
@@ -237,6 +236,7 @@ module bslc_sctl_dec_decide #(
       .lk_use_own      (lk_use_own),
       .lk_vic_any      (lk_vic_any),
       .lk_vic_vec      (lk_vic_vec),
+      .lk_vic_held     (lk_vic_held),
       .lk_any_unlocked (lk_any_unlocked),
       .lk_pick_vec     (lk_pick_vec),
       .lk_pick_bank    (lk_pick_bank),
@@ -304,9 +304,7 @@ module bslc_sctl_dec_decide #(
   // entry. An over-cap partition with a candidate of its own takes the
   // victim path.
   wire lk_fill_inv = lk_fill_any && !lk_use_own;
-  wire lk_has_fill = lk_fill_inv ? draw_valid_s7 : lk_vic_any;
-  wire [BANKS-1:0] lk_cand_held = ~mshr_loc_lock_s7 & ~trk_loc_lock_s7 & ~stop_vec_s7 &
-      lk_ent_valid & dent_held_s7;
+  wire lk_has_fill = lk_fill_inv ? draw_valid_s7 : (lk_vic_any && !lk_vic_held);
 
   // A capture whose row holds a tag that an MSHR is about to evict through
   // its data entry is abandoned, because the move would leave that tag
@@ -606,10 +604,11 @@ module bslc_sctl_dec_decide #(
       lk_hold_gen  = trk_gen[2*lk_trk_loc_holder+:2];
     end else if (!lk_hit && lk_alloc && !lk_has_fill && !lk_err_miss) begin
       // NO CANDIDATE
-      // An invalid tag without a ready draw replays at once. Otherwise the
-      // op waits for a holder of a candidate, or for the stopped row.
+      // An invalid tag without a ready draw, or a victim whose entry is held,
+      // replays at once and draws again. Otherwise the op waits for a holder
+      // of a candidate, or for the stopped row.
       lk_act_retry = 1'b1;
-      if (lk_fill_inv) begin
+      if (lk_fill_inv || lk_vic_any) begin
         lk_hold_kind = SCTL_HOLD_NONE;
       end else if (mshr_loc_lock_s7 != {BANKS{1'b0}}) begin
         lk_hold_kind = SCTL_HOLD_MSHR;
@@ -619,8 +618,6 @@ module bslc_sctl_dec_decide #(
         lk_hold_kind = SCTL_HOLD_TRK_FREE;
         lk_hold_idx  = {6'd0, lk_trk_loc_holder};
         lk_hold_gen  = trk_gen[2*lk_trk_loc_holder+:2];
-      end else if (|lk_cand_held) begin
-        lk_hold_kind = SCTL_HOLD_NONE;
       end else if (lk_any_unlocked) begin
         lk_hold_kind = SCTL_HOLD_ROW;
         lk_hold_idx  = stop_row_s7;

@@ -21,7 +21,6 @@ module bslc_sctl_dec_lookup #(
     // stored and corrected entries
     output [   24*53-1:0] lk_ent,
     output [   24*53-1:0] lk_corr,
-    output [        23:0] lk_ent_valid,
     output [        23:0] lk_ecc_single,
     output [        23:0] lk_ecc_double,
     output [    24*7-1:0] lk_syndrome,
@@ -39,6 +38,7 @@ module bslc_sctl_dec_lookup #(
     output        lk_use_own,
     output        lk_vic_any,
     output [23:0] lk_vic_vec,
+    output        lk_vic_held,
     output        lk_any_unlocked,
 
     // chosen location and its stored entry
@@ -151,20 +151,17 @@ module bslc_sctl_dec_lookup #(
     end
   end
 
-  assign lk_ent_valid = lk_valid_c;
-  assign lk_hit_vec   = lk_hit_c;
-  assign lk_hit       = |lk_hit_c;
-  assign lk_hit_ent   = lk_hit_ent_c;
-  assign lk_cap_vec   = lk_cap_c;
+  assign lk_hit_vec = lk_hit_c;
+  assign lk_hit     = |lk_hit_c;
+  assign lk_hit_ent = lk_hit_ent_c;
+  assign lk_cap_vec = lk_cap_c;
 
   // DEMAND CANDIDATES
-  // No demand fill goes to the stopped row. A tag whose data entry an MSHR
-  // is about to evict is never a victim, because reusing its entry would
-  // give the entry two owners.
+  // No demand fill goes to the stopped row.
   wire [BANKS-1:0] lk_unlocked = ~mshr_loc_lock_s7 & ~trk_loc_lock_s7;
   wire [BANKS-1:0] lk_cand = lk_unlocked & ~stop_vec_s7;
   wire [BANKS-1:0] lk_cand_inv = lk_cand & ~lk_valid_c;
-  wire [BANKS-1:0] lk_cand_valid = lk_cand & lk_valid_c & ~dent_held_s7;
+  wire [BANKS-1:0] lk_cand_valid = lk_cand & lk_valid_c;
   wire [BANKS-1:0] lk_cand_own = lk_cand_valid & lk_own_part;
   wire lk_use_own_c = over_cap_s7 && |lk_cand_own;
 
@@ -246,8 +243,14 @@ module bslc_sctl_dec_lookup #(
     end
   end
 
-  assign lk_vic_any = |lk_pool;
-  assign lk_vic_vec = lk_vic_vec_c;
+  assign lk_vic_any  = |lk_pool;
+  assign lk_vic_vec  = lk_vic_vec_c;
+
+  // A victim whose data entry an MSHR is about to evict must not be reused,
+  // because the entry would get two owners. The held vector comes from a
+  // compare on the tag register, so it is applied to the drawn victim rather
+  // than to the pool, which keeps it off the popcount and the draw.
+  assign lk_vic_held = !lk_move && |(lk_vic_vec_c & dent_held_s7);
 
   // OWNER CHECK
   // The reverse pointer was read and decoded at I1 to I3, and its skew's
