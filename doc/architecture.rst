@@ -443,9 +443,10 @@ These run side by side at S7, and none of them waits for another (BU-8):
 * the owner check of an evict pass, 24 compares of the forward pointers with
   the pass's data entry, masked by the one bank that the pointer names;
 * the held-entry vector, which marks the banks whose forward pointer an MSHR
-  with a pending evict pass holds (including the allocation at S8). It
-  removes those tags from the victim pool and abandons a capture that would
-  take one (LE-4).
+  with a pending evict pass holds (including the allocation at S8). It is a
+  compare on the tag register, so it is applied after the draw: a drawn
+  victim that it marks is not used and the op replays to draw again, and a
+  capture that would take a marked tag is abandoned (LE-4).
 
 Line and location locks are compared at S6 and registered, as in the skewed
 build. The forward pointer of a hit exists only in the tag register, so its
