@@ -569,6 +569,16 @@ There are ``MSHRS`` entries (64). Metadata is updated eagerly.
   line. The fill op waits until that tracker is free (CE-1 in Protocol model
   findings of the interface specification), and the MSHR keeps its line and
   location locks until the invalidating pass commits. Waiters then replay.
+* In the decoupled build an installing MSHR also holds its data entry, and
+  its location is a skew, a way and a row. After a random draw it keeps the
+  request, write slot and full-line flag of the miss, which its evict pass
+  carries so that the pass commit can queue the fetch or the full-line write.
+  A full-line write takes an MSHR in that case and frees it at the pass
+  commit. The evict pass is requested beside the invalidating pass, and the
+  lowest MSHR with either request is issued first. A pass that replays goes
+  again as the same kind, and a new entry after an uncorrectable reverse
+  pointer sends a new evict pass. An evict pass reserves a writeback tracker
+  and two data-op entries at S0, as a demand op does.
 
 Writeback trackers
 ~~~~~~~~~~~~~~~~~~
