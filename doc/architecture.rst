@@ -895,7 +895,11 @@ commits themselves are in the table of the decoupled decision above.
 
 A row costs one capture and at most 24 destination passes in the tag
 pipeline, and a dropped capture one slot more. Relocation adds no data ops
-in this build.
+in this build. The read-hit test with relocation at one row per 64 accesses
+(``perf_reloc_dec``, run by ``make perf``) measured a cost of 0.02 points
+against the target of 3, with 127.9 bytes per cycle both with and without
+rekeying and 31 rows relocated by the slowest slice in its 4,000-cycle
+window.
 
 The engine has a unit test of its own (``sctl_dec_reloc``,
 ``sctl_dec_reloc_s2`` and ``sctl_dec_reloc_rows64`` in the test list). Its
