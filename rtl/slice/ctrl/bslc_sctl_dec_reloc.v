@@ -225,19 +225,36 @@ module bslc_sctl_dec_reloc #(
     end
   endgenerate
 
-  // Lowest tracker that owes a pass, with its bank split into skew and way.
+  // Lowest tracker that owes a pass, one-hot, then its fields by AND-OR
+  reg [TRACKERS-1:0] reloc_next_vec;
   reg [TRK_W-1:0] reloc_next_trk;
   reg reloc_next_skew;
   reg [3:0] reloc_next_way;
+  reg [31:0] reloc_next_tag;
+  reg [3:0] reloc_next_part;
+  reg [DENT_W-1:0] reloc_next_dent;
   always @* begin
+    reloc_next_vec = {TRACKERS{1'b0}};
+    for (t = TRACKERS - 1; t >= 0; t = t - 1) begin
+      if (trk_pend_q[t]) begin
+        reloc_next_vec    = {TRACKERS{1'b0}};
+        reloc_next_vec[t] = 1'b1;
+      end
+    end
     reloc_next_trk  = {TRK_W{1'b0}};
     reloc_next_skew = 1'b0;
     reloc_next_way  = 4'd0;
-    for (t = TRACKERS - 1; t >= 0; t = t - 1) begin
-      if (trk_pend_q[t]) begin
-        reloc_next_trk  = t[TRK_W-1:0];
-        reloc_next_skew = trk_skew_tab[t];
-        reloc_next_way  = trk_way_tab[4*t+:4];
+    reloc_next_tag  = 32'd0;
+    reloc_next_part = 4'd0;
+    reloc_next_dent = {DENT_W{1'b0}};
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      if (reloc_next_vec[t]) begin
+        reloc_next_trk  = reloc_next_trk | t[TRK_W-1:0];
+        reloc_next_skew = reloc_next_skew | trk_skew_tab[t];
+        reloc_next_way  = reloc_next_way | trk_way_tab[4*t+:4];
+        reloc_next_tag  = reloc_next_tag | trk_tag_q[t];
+        reloc_next_part = reloc_next_part | trk_part_q[t];
+        reloc_next_dent = reloc_next_dent | trk_dent_q[t];
       end
     end
   end
@@ -250,10 +267,10 @@ module bslc_sctl_dec_reloc #(
   assign reloc_req = reloc_capture_ready || reloc_move_ready;
   assign reloc_capture = !reloc_move_ready;
   assign reloc_trk = reloc_next_trk;
-  assign reloc_tag = reloc_move_ready ? trk_tag_q[reloc_next_trk] : 32'd0;
-  assign reloc_part = reloc_move_ready ? trk_part_q[reloc_next_trk] : 4'd0;
+  assign reloc_tag = reloc_next_tag;
+  assign reloc_part = reloc_next_part;
   assign reloc_row = reloc_move_ready ? reloc_cap_row_q : reloc_ptr_q[ROW_W-1:0];
-  assign reloc_dent = reloc_move_ready ? trk_dent_q[reloc_next_trk] : {DENT_W{1'b0}};
+  assign reloc_dent = reloc_next_dent;
   assign reloc_aux = reloc_move_ready ?
       {reloc_next_skew, reloc_next_way, {(BSLC_ROW_FIELD_W - ROW_W) {1'b0}}, reloc_cap_row_q} :
       15'd0;
@@ -277,7 +294,7 @@ module bslc_sctl_dec_reloc #(
           trk_dirty_q[t]    <= cap_entry_s8[TE_W*t+BSLC_TE_DIRTY_BIT];
           trk_gen_q[2*t+:2] <= trk_gen_q[2*t+:2] + 2'd1;
         end
-        if (reloc_take && !reloc_capture && (reloc_next_trk == t[TRK_W-1:0])) begin
+        if (reloc_take && !reloc_capture && reloc_next_vec[t]) begin
           trk_pend_q[t] <= 1'b0;
         end
         if (move_fail_s8 && (move_trk_s8 == t[TRK_W-1:0])) begin
