@@ -353,6 +353,11 @@ module tb_sctl_dec_reloc_harness #(
 
   // TRANSITION CONTROL
   bit run_transitions = 1'b0;
+  bit reset_now = 1'b0;
+  int resets_left = 0;
+  int resets_done = 0;
+  int lost_at_reset = 0;
+  int captures_at_start = 0;
   bit long_period = 1'b0;
   bit ending = 1'b0;
   longint trans_start = 0;
@@ -679,6 +684,8 @@ module tb_sctl_dec_reloc_harness #(
         ending = 1'b0;
         kc_trans_active <= 1'b0;
         transitions++;
+        if (captures - captures_at_start != ROWS)
+          fail($sformatf("transition ended after %0d row captures", captures - captures_at_start));
         epoch = !epoch;
         idle_left = $urandom_range(40, 5);
       end else if (!kc_trans_now && !kc_trans_active && run_transitions) begin
@@ -693,6 +700,7 @@ module tb_sctl_dec_reloc_harness #(
           grant_percent  = $urandom_range(80, 10);
           kc_trans_now <= 1'b1;
           trans_start = cycle;
+          captures_at_start = captures;
         end
       end else if (kc_trans_now && !kc_trans_active) begin
         kc_trans_active <= 1'b1;
@@ -701,6 +709,14 @@ module tb_sctl_dec_reloc_harness #(
         fail($sformatf("transition %0d stuck at row %0d", transitions, model_ptr));
         $display("TEST FAILED %s with %0d errors", NAME, errors);
         $finish;
+      end
+
+      // A reset under traffic, part way through a transition
+      if (resets_left > 0 && kc_trans_active && !ending && model_ptr >= ROWS / 3 && $urandom_range(
+              199
+          ) == 0) begin
+        resets_left--;
+        reset_now = 1'b1;
       end
 
       // PAUSE AND MSHR ROW STIMULUS
@@ -742,11 +758,58 @@ module tb_sctl_dec_reloc_harness #(
         cmp_tag_s6  <= tag;
         cmp_rows_s6 <= rows;
       end
+    end else begin
+      // RESET
+      // The transition ends and every holder is freed, as the block's reset
+      // does. Lines caught in motion are counted as not moved.
+      for (int t = 0; t < BANKS; t++) begin
+        if (model_busy[t]) lost_at_reset++;
+        model_busy[t]  = 1'b0;
+        model_pend[t]  = 1'b0;
+        model_dirty[t] = 1'b0;
+        model_gen[t]   = 2'd0;
+      end
+      for (int m = 0; m < MSHRS; m++) mshr_pend_m[m] = 1'b0;
+      for (int k = 1; k <= STAGES; k++) stage[k] <= empty_op();
+      model_ptr = 0;
+      model_debt = 0;
+      model_access = 0;
+      model_cap_row = 0;
+      model_stop = 1'b0;
+      capture_in_flight = 1'b0;
+      blockers = '0;
+      pause_seen = 1'b0;
+      exp_paused_q = 1'b0;
+      exp_line_q = '0;
+      exp_loc_q = '0;
+      exp_stop_q = '0;
+      exp_stop_row_q = '0;
+      last_wait_start = cycle + 1;
+      ending = 1'b0;
+      pause_left = 0;
+      idle_left = 5;
+      kc_trans_now <= 1'b0;
+      kc_trans_active <= 1'b0;
+      mnt_reloc_pause <= 1'b0;
+      mshr_evict_pending <= '0;
+      mshr_dent <= '0;
+    end
+  end
+
+  // The reset is held for three cycles.
+  always @(posedge clk) begin
+    if (reset_now) begin
+      reset_now = 1'b0;
+      resets_done++;
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
     end
   end
 
   // TEST
   int rounds;
+  int resets_wanted;
 
   initial begin
     for (int k = 1; k <= STAGES; k++) stage[k] = empty_op();
@@ -764,6 +827,8 @@ module tb_sctl_dec_reloc_harness #(
       model_dent[t]  = '0;
     end
     if (!$value$plusargs("transitions=%d", rounds)) rounds = 8;
+    if (!$value$plusargs("resets=%d", resets_left)) resets_left = 0;
+    resets_wanted = resets_left;
     fill_rows(70);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -773,6 +838,7 @@ module tb_sctl_dec_reloc_harness #(
     run_transitions = 1'b0;
     repeat (20) @(posedge clk);
 
+    $display("resets under traffic %0d, lines cut off in motion %0d", resets_done, lost_at_reset);
     $display("transitions %0d, rows captured %0d, entries captured %0d, moves %0d (dirty %0d)",
              transitions, captures, captured_entries, moves, dirty_moves);
     $display("dropped captures %0d (behind a draw at S8 %0d, behind a redraw %0d)", drops,
@@ -786,10 +852,17 @@ module tb_sctl_dec_reloc_harness #(
              stop_hits);
     if (transitions != rounds)
       fail($sformatf("%0d transitions ended, expected %0d", transitions, rounds));
-    if (captures != rounds * ROWS)
+    if (resets_wanted == 0 && captures != rounds * ROWS)
       fail($sformatf("%0d rows captured, expected %0d", captures, rounds * ROWS));
-    if (moves != captured_entries)
-      fail($sformatf("%0d moves for %0d captured entries", moves, captured_entries));
+    if (moves + lost_at_reset != captured_entries)
+      fail($sformatf(
+           "%0d moves and %0d lines cut off by reset for %0d captured entries",
+           moves,
+           lost_at_reset,
+           captured_entries
+           ));
+    if (resets_done != resets_wanted)
+      fail($sformatf("%0d resets under traffic, expected %0d", resets_done, resets_wanted));
     if (drops == 0) fail("no capture was dropped");
     if (drops_alloc == 0) fail("no capture was dropped behind a draw at S8");
     if (drops_redraw == 0) fail("no capture was dropped behind a redraw at S8");
