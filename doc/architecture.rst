@@ -902,14 +902,16 @@ rekeying and 31 rows relocated by the slowest slice in its 4,000-cycle
 window.
 
 The engine has a unit test of its own (``sctl_dec_reloc``,
-``sctl_dec_reloc_s2`` and ``sctl_dec_reloc_rows64`` in the test list). Its
+``sctl_dec_reloc_s2``, ``sctl_dec_reloc_rows64`` and
+``sctl_dec_reloc_reset`` in the test list). Its
 bench drives the S0 grants and the S8 commits, and keeps a model of the
 rows, the trackers, the owed evict passes and the pointer. It checks every
 cycle the pointer, the overdue flag, the tracker state and locks, the
 registered compares and the paused flag, and at each grant that a capture
 waited for the owed passes, the pause and the wait. It also plants drops
 behind a draw or a redraw at S8, retried and dropped captures together,
-failed passes and writes in motion.
+failed passes, writes in motion and, in the last line, resets in the middle
+of a transition.
 
 Maintenance engine
 ~~~~~~~~~~~~~~~~~~
