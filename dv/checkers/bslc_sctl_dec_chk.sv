@@ -15,6 +15,10 @@ module bslc_sctl_dec_chk #(
     input logic [         31:0] tag_s7,
     input logic [   DENT_W-1:0] dent_s7,
     input logic [         14:0] aux_s7,
+    input logic                 capture_s7,
+    input logic [          4:0] trk_s7,
+    input logic [    ROW_W-1:0] op_row_s7,
+    input logic [  2*ROW_W-1:0] rows_s8,
     input logic [          1:0] epoch_s7,
     input logic [      24*60-1:0] rdata_s7,
     // S8 commit
@@ -42,6 +46,7 @@ module bslc_sctl_dec_chk #(
   localparam logic [1:0] SRC_DEMAND = 2'd0;
   localparam logic [1:0] SRC_REPLAY = 2'd1;
   localparam logic [1:0] SRC_PASS = 2'd2;
+  localparam logic [1:0] SRC_RELOC = 2'd3;
   localparam logic [2:0] PASS_EVICT = 3'd1;
   localparam logic [1:0] ACT_COMMIT = 2'd0;
 
@@ -88,14 +93,19 @@ module bslc_sctl_dec_chk #(
   logic         evict_s8;
   logic [14:0]  aux_s8;
   logic [DENT_W-1:0] dent_s8;
+  logic         move_s8;
+  logic [4:0]   trk_s8;
+  logic [ROW_W-1:0] op_row_s8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_s8  <= 1'b0;
       evict_s8   <= 1'b0;
+      move_s8    <= 1'b0;
     end else begin
       lookup_s8  <= v_s7 && (src_s7 == SRC_DEMAND || src_s7 == SRC_REPLAY);
       evict_s8   <= v_s7 && src_s7 == SRC_PASS && sub_s7 == PASS_EVICT;
+      move_s8    <= v_s7 && src_s7 == SRC_RELOC && !capture_s7;
     end
   end
 
@@ -103,12 +113,33 @@ module bslc_sctl_dec_chk #(
     hit_count_s8 <= hit_count_s7;
     aux_s8       <= aux_s7;
     dent_s8      <= dent_s7;
+    trk_s8       <= trk_s7;
+    op_row_s8    <= op_row_s7;
   end
 
   a_one_hit :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_active)
       lookup_s8 |-> hit_count_s8 <= 5'd1 || ecc_valid_s8)
   else $error("%m: a line is resident in %0d banks of its rows", $sampled(hit_count_s8));
+
+  // WRITE ROWS
+  // The RAW wait at S4 covers the rows an op read and the source row of a
+  // move, so a commit may write a bank only there.
+  logic [BANKS-1:0] write_outside_s8;
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      logic [ROW_W-1:0] row;
+      row = tag_waddr_s8[ROW_W*b+:ROW_W];
+      write_outside_s8[b] = tag_we_s8[b] && row != rows_s8[ROW_W*(b/WAYS)+:ROW_W] &&
+          !(move_s8 && int'(trk_s8) == b && row == op_row_s8);
+    end
+  end
+
+  a_write_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_active)
+      !init_busy |-> write_outside_s8 == '0)
+  else $error("%m: tag write outside the rows that the RAW wait covers (banks %06h)",
+              $sampled(write_outside_s8));
 
   // EVICT PASS
   // The own location of the MSHR is never the owner, so an evict pass may
@@ -203,6 +234,10 @@ bind bslc_sctl_dec bslc_sctl_dec_chk #(
     .tag_s7          (sctl_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W]),
     .dent_s7         (sctl_op_s7[SCTL_OP_DENT_LSB+:DENT_W]),
     .aux_s7          (sctl_op_s7[SCTL_OP_AUX_LSB+:SCTL_OP_AUX_W]),
+    .capture_s7      (sctl_op_s7[SCTL_OP_CAPTURE_BIT]),
+    .trk_s7          (sctl_op_s7[SCTL_OP_REF_LSB+:SCTL_DEC_TRK_W]),
+    .op_row_s7       (sctl_op_s7[SCTL_OP_ROW_LSB+:ROW_W]),
+    .rows_s8         (sctl_rows_s8),
     .epoch_s7        (sctl_epoch_s7),
     .rdata_s7        (sctl_rdata_s7),
     .v_s8            (sctl_v_s8),
