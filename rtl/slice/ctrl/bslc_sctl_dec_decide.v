@@ -523,8 +523,8 @@ module bslc_sctl_dec_decide #(
         lk_op_we = lk_hit_vec;
       end
     end else if (lk_pass) begin
-      // Maintenance and redirty passes are not built in this build, and such
-      // a pass commits without an effect.
+      // The decoupled build has no maintenance, so a maintenance or redirty
+      // pass commits without an effect.
     end else if (lk_capture) begin
       // ROW CAPTURE
       lk_cap_abandon = lk_cap_held;
