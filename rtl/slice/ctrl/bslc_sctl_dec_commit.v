@@ -169,23 +169,36 @@ module bslc_sctl_dec_commit #(
   localparam BANKS = SCTL_DEC_BANKS;
   localparam TE_W = BSLC_TE_W_DEC;
 
-  integer b;
+  integer             b;
 
   // ERROR REPORT
   // A tag error goes first, because it replays the op and the reverse
   // pointer of an evict pass is read again by the replay.
-  wire [BANKS-1:0] lk_ecc_err = lk_ecc_single_s7 | lk_ecc_double_s7;
-  wire lk_tag_err = |lk_ecc_err;
-  wire lk_rp_err = lk_rp_single_s7 || lk_rp_double_s7;
-  wire lk_any_double = |lk_ecc_double_s7;
+  wire    [BANKS-1:0] lk_ecc_err = lk_ecc_single_s7 | lk_ecc_double_s7;
+  wire                lk_tag_err = |lk_ecc_err;
+  wire                lk_rp_err = lk_rp_single_s7 || lk_rp_double_s7;
+  wire                lk_any_double = |lk_ecc_double_s7;
 
-  reg [4:0] lk_ecc_bank;
+  // The lowest failing bank is reported, uncorrectable ones first, and its
+  // fields are picked with the one-hot vector.
+  wire    [BANKS-1:0] lk_ecc_src = lk_any_double ? lk_ecc_double_s7 : lk_ecc_single_s7;
+  wire    [BANKS-1:0] lk_ecc_pick = lk_ecc_src & (~lk_ecc_src + {{(BANKS - 1) {1'b0}}, 1'b1});
+
+  reg     [      4:0] lk_ecc_bank;
+  reg     [ROW_W-1:0] lk_ecc_row;
+  reg     [      6:0] lk_ecc_syndrome;
+  reg     [     31:0] lk_ecc_tag;
   always @* begin
-    lk_ecc_bank = 5'd0;
-    for (b = BANKS - 1; b >= 0; b = b - 1) begin
-      if ((lk_any_double && lk_ecc_double_s7[b]) || (!lk_any_double && lk_ecc_single_s7[b])) begin
-        lk_ecc_bank = b[4:0];
-      end
+    lk_ecc_bank     = 5'd0;
+    lk_ecc_row      = {ROW_W{1'b0}};
+    lk_ecc_syndrome = 7'd0;
+    lk_ecc_tag      = 32'd0;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      lk_ecc_bank = lk_ecc_bank | ({5{lk_ecc_pick[b]}} & b[4:0]);
+      lk_ecc_row = lk_ecc_row | ({ROW_W{lk_ecc_pick[b]}} & lk_bank_rows_s7[ROW_W*b+:ROW_W]);
+      lk_ecc_syndrome = lk_ecc_syndrome | ({7{lk_ecc_pick[b]}} & lk_syndrome_s7[7*b+:7]);
+      lk_ecc_tag = lk_ecc_tag |
+          ({32{lk_ecc_pick[b]}} & lk_corr_s7[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W]);
     end
   end
 
@@ -353,12 +366,11 @@ module bslc_sctl_dec_commit #(
     sctl_ecc_uncorr_s8 <= lk_tag_err ? lk_any_double : lk_rp_double_s7;
     sctl_ecc_array_s8 <= lk_tag_err ? BSLC_ARR_TAG : BSLC_ARR_RPTR;
     sctl_ecc_bank_s8 <= lk_ecc_bank;
-    sctl_ecc_row_s8 <= lk_bank_rows_s7[ROW_W*lk_ecc_bank+:ROW_W];
+    sctl_ecc_row_s8 <= lk_ecc_row;
     sctl_ecc_dent_s8 <= lk_op_dent_s7;
-    sctl_ecc_syndrome_s8   <= lk_tag_err ? lk_syndrome_s7[7*lk_ecc_bank+:7] :
-        {1'b0, lk_rp_syndrome_s7};
+    sctl_ecc_syndrome_s8 <= lk_tag_err ? lk_ecc_syndrome : {1'b0, lk_rp_syndrome_s7};
     sctl_ecc_line_valid_s8 <= lk_tag_err && !lk_any_double;
-    sctl_ecc_tag_s8 <= lk_corr_s7[TE_W*lk_ecc_bank+BSLC_TE_TAG_LSB+:BSLC_TAG_W];
+    sctl_ecc_tag_s8 <= lk_ecc_tag;
     sctl_cap_vec_s8 <= lk_cap_vec_s7;
     sctl_move_dirty_s8 <= lk_move_dirty_s7;
     sctl_trk_write_idx_s8 <= lk_trk_write_idx_s7;

@@ -392,12 +392,20 @@ module bslc_sctl_dec_decide #(
     lk_q_base[SCTL_Q_TOKEN_LSB+:7] = lk_token;
   end
 
+  // TRACKER TABLES
+  // Padded to the 32 values of a tracker number, so no select runs past the
+  // end of a table.
+  localparam TRK_SLOTS = 32;
+  wire [TRK_SLOTS*DENT_W-1:0] trk_dent_pad = {{((TRK_SLOTS - TRACKERS) * DENT_W) {1'b0}}, trk_dent};
+  wire [2*TRK_SLOTS-1:0] trk_gen_pad = {{(2 * (TRK_SLOTS - TRACKERS)) {1'b0}}, trk_gen};
+  wire [TRK_SLOTS-1:0] trk_dirty_pad = {{(TRK_SLOTS - TRACKERS) {1'b0}}, trk_dirty};
+
   // DATA ENTRIES
   wire [FPTR_W-1:0] lk_hit_fptr = lk_hit_ent[BSLC_TE_FPTR_LSB+:FPTR_W];
   wire [FPTR_W-1:0] lk_pick_fptr = lk_pick_ent[BSLC_TE_FPTR_LSB+:FPTR_W];
   wire [FPTR_W-1:0] lk_draw_fptr = dent_field(draw_dent_s7);
-  wire [FPTR_W-1:0] lk_trk_fptr = dent_field(trk_dent[DENT_W*lk_trk+:DENT_W]);
-  wire [FPTR_W-1:0] lk_motion_fptr = dent_field(trk_dent[DENT_W*lk_trk_line_holder+:DENT_W]);
+  wire [FPTR_W-1:0] lk_trk_fptr = dent_field(trk_dent_pad[DENT_W*lk_trk+:DENT_W]);
+  wire [FPTR_W-1:0] lk_motion_fptr = dent_field(trk_dent_pad[DENT_W*lk_trk_line_holder+:DENT_W]);
   wire [FPTR_W-1:0] lk_fill_fptr = lk_fill_inv ? lk_draw_fptr : lk_pick_fptr;
   wire [TE_W-1:0] lk_dirty_bit = {{(TE_W - 1) {1'b0}}, 1'b1} << BSLC_TE_DIRTY_BIT;
   wire [4:0] lk_own_bank = lk_aux[SCTL_AUX_SKEW_BIT] ?
@@ -591,7 +599,7 @@ module bslc_sctl_dec_decide #(
       lk_act_retry = 1'b1;
       lk_hold_kind = SCTL_HOLD_TRK_LINE;
       lk_hold_idx  = {6'd0, lk_trk_line_holder};
-      lk_hold_gen  = trk_gen[2*lk_trk_line_holder+:2];
+      lk_hold_gen  = trk_gen_pad[2*lk_trk_line_holder+:2];
     end else if (lk_hit && lk_hit_mshr_locked) begin
       lk_act_retry = 1'b1;
       lk_hold_kind = SCTL_HOLD_MSHR;
@@ -601,7 +609,7 @@ module bslc_sctl_dec_decide #(
       lk_act_retry = 1'b1;
       lk_hold_kind = SCTL_HOLD_TRK_FREE;
       lk_hold_idx  = {6'd0, lk_trk_loc_holder};
-      lk_hold_gen  = trk_gen[2*lk_trk_loc_holder+:2];
+      lk_hold_gen  = trk_gen_pad[2*lk_trk_loc_holder+:2];
     end else if (!lk_hit && lk_alloc && !lk_has_fill && !lk_err_miss) begin
       // NO CANDIDATE
       // An invalid tag without a ready draw, or a victim whose entry is held,
@@ -617,7 +625,7 @@ module bslc_sctl_dec_decide #(
       end else if (trk_loc_match_s7 != {TRACKERS{1'b0}}) begin
         lk_hold_kind = SCTL_HOLD_TRK_FREE;
         lk_hold_idx  = {6'd0, lk_trk_loc_holder};
-        lk_hold_gen  = trk_gen[2*lk_trk_loc_holder+:2];
+        lk_hold_gen  = trk_gen_pad[2*lk_trk_loc_holder+:2];
       end else if (lk_any_unlocked) begin
         lk_hold_kind = SCTL_HOLD_ROW;
         lk_hold_idx  = stop_row_s7;
@@ -745,7 +753,7 @@ module bslc_sctl_dec_decide #(
         lk_bank_entry[TE_W*b+:TE_W] = {TE_W{1'b0}};
       end else if (lk_move) begin
         lk_bank_entry[TE_W*b+:TE_W] =
-            make_entry(1'b1, trk_dirty[lk_trk], lk_bank_epoch[b], lk_part, lk_tag, lk_trk_fptr);
+            make_entry(1'b1, trk_dirty_pad[lk_trk], lk_bank_epoch[b], lk_part, lk_tag, lk_trk_fptr);
       end else if (lk_capture) begin
         // A capture carries tag zero, which can match a stored line, so it
         // is tested ahead of the hit to keep the dirty bits it hands over.
@@ -838,7 +846,7 @@ module bslc_sctl_dec_decide #(
       .lk_cap_abandon_s7     (lk_cap_abandon),
       .lk_cap_vec_s7         (lk_cap_vec),
       .lk_move_ok_s7         (lk_move_ok),
-      .lk_move_dirty_s7      (trk_dirty[lk_trk]),
+      .lk_move_dirty_s7      (trk_dirty_pad[lk_trk]),
       .lk_trk_write_s7       (lk_trk_write),
       .lk_trk_write_idx_s7   (lk_trk_line_holder),
       .dlock_hit_s8          (dlock_hit_s8),
