@@ -1798,10 +1798,11 @@ An error reported in the cycle of a clear is applied after the clear.
      - Bits [13:0] data entry, bit 14 beat (0 for bytes 0 to 31 of the
        line).
    * - reverse pointer
-     - Bits [13:0] data entry.
+     - Bits [13:0] data entry. Bit 14 reads 0.
 
 The line address is known for every data error, and for a tag error that
-was corrected. It is not known for an uncorrectable tag error.
+was corrected. It is not known for an uncorrectable tag error or for any
+reverse-pointer error, and ``LINE_VALID`` then reads 0.
 
 ``PART_CAP`` counts lines over the whole cache, and each slice enforces
 ``PART_CAP / 4``. The reset value does not limit a partition, since a slice
