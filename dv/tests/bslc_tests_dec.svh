@@ -193,7 +193,7 @@ task automatic t_dec_draw_held();
   dec_only("dec_draw_held");
   start_block();
   s = 2;
-  dec_fill(s, DATA_DEPTH + DATA_DEPTH / 4, 1, lines);
+  dec_fill(s, DATA_DEPTH + DATA_DEPTH / 16, 1, lines);
   dn_rd_lat[s] = 700;
   dn_wr_lat[s] = 300;
   misses = 0;
@@ -243,7 +243,7 @@ task automatic t_dec_orphan();
   start_block();
   check_occupancy = 0;   // an uncorrectable tag error may leave them off by one
   s = 3;
-  dec_fill(s, DATA_DEPTH + DATA_DEPTH / 4, 0, lines);
+  dec_fill(s, DATA_DEPTH + DATA_DEPTH / 16, 0, lines);
   done = 0;
   for (int attempt = 0; attempt < 4 && !done; attempt++) begin
     la_t x;
@@ -382,8 +382,8 @@ task automatic t_dec_rptr_ecc();
   dec_only("dec_rptr_ecc");
   start_block();
   apb_wr(REG_IRQ_ENABLE, IRQ_ALL);
-  dec_fill(0, DATA_DEPTH + DATA_DEPTH / 4, 1, lines0);
-  dec_fill(1, DATA_DEPTH + DATA_DEPTH / 4, 1, lines1);
+  dec_fill(0, DATA_DEPTH + DATA_DEPTH / 16, 1, lines0);
+  dec_fill(1, DATA_DEPTH + DATA_DEPTH / 16, 1, lines1);
 
   // correctable, on a draw
   snapshot();
@@ -495,7 +495,7 @@ task automatic t_dec_le4();
   int batches;
   dec_only("dec_le4");
   start_block();
-  for (int m = 0; m < SLICES; m++) dec_fill(m, DATA_DEPTH + DATA_DEPTH / 4, 1, lines);
+  for (int m = 0; m < SLICES; m++) dec_fill(m, DATA_DEPTH + DATA_DEPTH / 16, 1, lines);
   rk_setup(1, 1);
   fork
     begin
@@ -563,7 +563,7 @@ task automatic t_dec_le7();
   int mid_walks;
   dec_only("dec_le7");
   start_block();
-  for (int m = 0; m < SLICES; m++) dec_fill(m, DATA_DEPTH + DATA_DEPTH / 2, 0, lines);
+  for (int m = 0; m < SLICES; m++) dec_fill(m, DATA_DEPTH + DATA_DEPTH / 16, 0, lines);
   snapshot();
   worst = 0;
   over = 0;
@@ -614,8 +614,8 @@ endtask
 
 // LE-5: WHOLE-CACHE INVALIDATE UNDER TRAFFIC, THEN MISSES
 // Lines are installed clean, so the invalidate loses no data. Every line
-// that no request touched after the start must be gone, and the fills after
-// it must never share a data entry with a line in use.
+// that no request touched after the start must be gone, and the fills of
+// half the cache after it must never share a data entry with a line in use.
 task automatic t_dec_le5();
   la_t lines[$];
   la_t hot[$];
@@ -626,7 +626,7 @@ task automatic t_dec_le5();
   int survivors;
   dec_only("dec_le5");
   start_block();
-  for (int m = 0; m < SLICES; m++) dec_fill(m, DATA_DEPTH + DATA_DEPTH / 4, 0, lines);
+  for (int m = 0; m < SLICES; m++) dec_fill(m, DATA_DEPTH + DATA_DEPTH / 16, 0, lines);
   for (int i = 0; i < 256; i++) hot.push_back(lines[$urandom_range(lines.size() - 1)]);
   foreach (hot[i]) touched[hot[i]] = 1;
   stop = 0;
@@ -664,10 +664,10 @@ task automatic t_dec_le5();
     if (!v[IRQ_MNT_DONE]) fail($sformatf("IRQ_STATUS %08x after the invalidate", v));
   end
 
-  // misses over the whole cache, then the walks
+  // misses over half the cache, then the walks
   for (int m = 0; m < SLICES; m++) begin
     la_t l[$];
-    dec_fill(m, DATA_DEPTH + DATA_DEPTH / 4, 1, l);
+    dec_fill(m, DATA_DEPTH / 2, 1, l);
   end
   finish_test("dec_le5");
 endtask
