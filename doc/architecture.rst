@@ -454,9 +454,10 @@ These run side by side at S7, and none of them waits for another (BU-8):
 * the owner check of an evict pass, 24 compares of the forward pointers with
   the pass's data entry, masked by the one bank that the pointer names;
 * the held-entry vector, which marks the banks whose forward pointer an MSHR
-  with a pending evict pass holds (including the allocation at S8). It
-  removes those tags from the victim pool and abandons a capture that would
-  take one (LE-4).
+  with a pending evict pass holds (including the allocation at S8). It is a
+  compare on the tag register, so it is applied after the draw: a drawn
+  victim that it marks is not used and the op replays to draw again, and a
+  capture that would take a marked tag is abandoned (LE-4).
 
 Line and location locks are compared at S6 and registered, as in the skewed
 build. The forward pointer of a hit exists only in the tag register, so its
@@ -580,6 +581,16 @@ There are ``MSHRS`` entries (64). Metadata is updated eagerly.
   line. The fill op waits until that tracker is free (CE-1 in Protocol model
   findings of the interface specification), and the MSHR keeps its line and
   location locks until the invalidating pass commits. Waiters then replay.
+* In the decoupled build an installing MSHR also holds its data entry, and
+  its location is a skew, a way and a row. After a random draw it keeps the
+  request, write slot and full-line flag of the miss, which its evict pass
+  carries so that the pass commit can queue the fetch or the full-line write.
+  A full-line write takes an MSHR in that case and frees it at the pass
+  commit. The evict pass is requested beside the invalidating pass, and the
+  lowest MSHR with either request is issued first. A pass that replays goes
+  again as the same kind, and a new entry after an uncorrectable reverse
+  pointer sends a new evict pass. An evict pass reserves a writeback tracker
+  and two data-op entries at S0, as a demand op does.
 
 Writeback trackers
 ~~~~~~~~~~~~~~~~~~
@@ -912,17 +923,23 @@ commits themselves are in the table of the decoupled decision above.
 
 A row costs one capture and at most 24 destination passes in the tag
 pipeline, and a dropped capture one slot more. Relocation adds no data ops
-in this build.
+in this build. The read-hit test with relocation at one row per 64 accesses
+(``perf_reloc_dec``, run by ``make perf``) measured a cost of 0.02 points
+against the target of 3, with 127.9 bytes per cycle both with and without
+rekeying and 31 rows relocated by the slowest slice in its 4,000-cycle
+window.
 
 The engine has a unit test of its own (``sctl_dec_reloc``,
-``sctl_dec_reloc_s2`` and ``sctl_dec_reloc_rows64`` in the test list). Its
+``sctl_dec_reloc_s2``, ``sctl_dec_reloc_rows64`` and
+``sctl_dec_reloc_reset`` in the test list). Its
 bench drives the S0 grants and the S8 commits, and keeps a model of the
 rows, the trackers, the owed evict passes and the pointer. It checks every
 cycle the pointer, the overdue flag, the tracker state and locks, the
 registered compares and the paused flag, and at each grant that a capture
 waited for the owed passes, the pause and the wait. It also plants drops
 behind a draw or a redraw at S8, retried and dropped captures together,
-failed passes and writes in motion.
+failed passes, writes in motion and, in the last line, resets in the middle
+of a transition.
 
 Maintenance engine
 ~~~~~~~~~~~~~~~~~~

@@ -177,7 +177,6 @@ module bslc_sctl_dec_decide #(
   // TAG CHECK
   wire [BANKS*TE_W-1:0] lk_ent;
   wire [BANKS*TE_W-1:0] lk_corr;
-  wire [BANKS-1:0] lk_ent_valid;
   wire [BANKS-1:0] lk_ecc_single;
   wire [BANKS-1:0] lk_ecc_double;
   wire [BANKS*7-1:0] lk_syndrome;
@@ -188,6 +187,7 @@ module bslc_sctl_dec_decide #(
   wire lk_fill_any;
   wire lk_use_own;
   wire lk_vic_any;
+  wire lk_vic_held;
   wire [BANKS-1:0] lk_vic_vec;
   wire lk_any_unlocked;
   wire [BANKS-1:0] lk_pick_vec;
@@ -225,7 +225,6 @@ module bslc_sctl_dec_decide #(
       .prng_bits       (prng_bits),
       .lk_ent          (lk_ent),
       .lk_corr         (lk_corr),
-      .lk_ent_valid    (lk_ent_valid),
       .lk_ecc_single   (lk_ecc_single),
       .lk_ecc_double   (lk_ecc_double),
       .lk_syndrome     (lk_syndrome),
@@ -237,6 +236,7 @@ module bslc_sctl_dec_decide #(
       .lk_use_own      (lk_use_own),
       .lk_vic_any      (lk_vic_any),
       .lk_vic_vec      (lk_vic_vec),
+      .lk_vic_held     (lk_vic_held),
       .lk_any_unlocked (lk_any_unlocked),
       .lk_pick_vec     (lk_pick_vec),
       .lk_pick_bank    (lk_pick_bank),
@@ -304,9 +304,7 @@ module bslc_sctl_dec_decide #(
   // entry. An over-cap partition with a candidate of its own takes the
   // victim path.
   wire lk_fill_inv = lk_fill_any && !lk_use_own;
-  wire lk_has_fill = lk_fill_inv ? draw_valid_s7 : lk_vic_any;
-  wire [BANKS-1:0] lk_cand_held = ~mshr_loc_lock_s7 & ~trk_loc_lock_s7 & ~stop_vec_s7 &
-      lk_ent_valid & dent_held_s7;
+  wire lk_has_fill = lk_fill_inv ? draw_valid_s7 : (lk_vic_any && !lk_vic_held);
 
   // A capture whose row holds a tag that an MSHR is about to evict through
   // its data entry is abandoned, because the move would leave that tag
@@ -394,12 +392,20 @@ module bslc_sctl_dec_decide #(
     lk_q_base[SCTL_Q_TOKEN_LSB+:7] = lk_token;
   end
 
+  // TRACKER TABLES
+  // Padded to the 32 values of a tracker number, so no select runs past the
+  // end of a table.
+  localparam TRK_SLOTS = 32;
+  wire [TRK_SLOTS*DENT_W-1:0] trk_dent_pad = {{((TRK_SLOTS - TRACKERS) * DENT_W) {1'b0}}, trk_dent};
+  wire [2*TRK_SLOTS-1:0] trk_gen_pad = {{(2 * (TRK_SLOTS - TRACKERS)) {1'b0}}, trk_gen};
+  wire [TRK_SLOTS-1:0] trk_dirty_pad = {{(TRK_SLOTS - TRACKERS) {1'b0}}, trk_dirty};
+
   // DATA ENTRIES
   wire [FPTR_W-1:0] lk_hit_fptr = lk_hit_ent[BSLC_TE_FPTR_LSB+:FPTR_W];
   wire [FPTR_W-1:0] lk_pick_fptr = lk_pick_ent[BSLC_TE_FPTR_LSB+:FPTR_W];
   wire [FPTR_W-1:0] lk_draw_fptr = dent_field(draw_dent_s7);
-  wire [FPTR_W-1:0] lk_trk_fptr = dent_field(trk_dent[DENT_W*lk_trk+:DENT_W]);
-  wire [FPTR_W-1:0] lk_motion_fptr = dent_field(trk_dent[DENT_W*lk_trk_line_holder+:DENT_W]);
+  wire [FPTR_W-1:0] lk_trk_fptr = dent_field(trk_dent_pad[DENT_W*lk_trk+:DENT_W]);
+  wire [FPTR_W-1:0] lk_motion_fptr = dent_field(trk_dent_pad[DENT_W*lk_trk_line_holder+:DENT_W]);
   wire [FPTR_W-1:0] lk_fill_fptr = lk_fill_inv ? lk_draw_fptr : lk_pick_fptr;
   wire [TE_W-1:0] lk_dirty_bit = {{(TE_W - 1) {1'b0}}, 1'b1} << BSLC_TE_DIRTY_BIT;
   wire [4:0] lk_own_bank = lk_aux[SCTL_AUX_SKEW_BIT] ?
@@ -525,8 +531,8 @@ module bslc_sctl_dec_decide #(
         lk_op_we = lk_hit_vec;
       end
     end else if (lk_pass) begin
-      // Maintenance and redirty passes are not built in this build, and such
-      // a pass commits without an effect.
+      // The decoupled build has no maintenance, so a maintenance or redirty
+      // pass commits without an effect.
     end else if (lk_capture) begin
       // ROW CAPTURE
       lk_cap_abandon = lk_cap_held;
@@ -593,7 +599,7 @@ module bslc_sctl_dec_decide #(
       lk_act_retry = 1'b1;
       lk_hold_kind = SCTL_HOLD_TRK_LINE;
       lk_hold_idx  = {6'd0, lk_trk_line_holder};
-      lk_hold_gen  = trk_gen[2*lk_trk_line_holder+:2];
+      lk_hold_gen  = trk_gen_pad[2*lk_trk_line_holder+:2];
     end else if (lk_hit && lk_hit_mshr_locked) begin
       lk_act_retry = 1'b1;
       lk_hold_kind = SCTL_HOLD_MSHR;
@@ -603,13 +609,14 @@ module bslc_sctl_dec_decide #(
       lk_act_retry = 1'b1;
       lk_hold_kind = SCTL_HOLD_TRK_FREE;
       lk_hold_idx  = {6'd0, lk_trk_loc_holder};
-      lk_hold_gen  = trk_gen[2*lk_trk_loc_holder+:2];
+      lk_hold_gen  = trk_gen_pad[2*lk_trk_loc_holder+:2];
     end else if (!lk_hit && lk_alloc && !lk_has_fill && !lk_err_miss) begin
       // NO CANDIDATE
-      // An invalid tag without a ready draw replays at once. Otherwise the
-      // op waits for a holder of a candidate, or for the stopped row.
+      // An invalid tag without a ready draw, or a victim whose entry is held,
+      // replays at once and draws again. Otherwise the op waits for a holder
+      // of a candidate, or for the stopped row.
       lk_act_retry = 1'b1;
-      if (lk_fill_inv) begin
+      if (lk_fill_inv || lk_vic_any) begin
         lk_hold_kind = SCTL_HOLD_NONE;
       end else if (mshr_loc_lock_s7 != {BANKS{1'b0}}) begin
         lk_hold_kind = SCTL_HOLD_MSHR;
@@ -618,9 +625,7 @@ module bslc_sctl_dec_decide #(
       end else if (trk_loc_match_s7 != {TRACKERS{1'b0}}) begin
         lk_hold_kind = SCTL_HOLD_TRK_FREE;
         lk_hold_idx  = {6'd0, lk_trk_loc_holder};
-        lk_hold_gen  = trk_gen[2*lk_trk_loc_holder+:2];
-      end else if (|lk_cand_held) begin
-        lk_hold_kind = SCTL_HOLD_NONE;
+        lk_hold_gen  = trk_gen_pad[2*lk_trk_loc_holder+:2];
       end else if (lk_any_unlocked) begin
         lk_hold_kind = SCTL_HOLD_ROW;
         lk_hold_idx  = stop_row_s7;
@@ -748,7 +753,7 @@ module bslc_sctl_dec_decide #(
         lk_bank_entry[TE_W*b+:TE_W] = {TE_W{1'b0}};
       end else if (lk_move) begin
         lk_bank_entry[TE_W*b+:TE_W] =
-            make_entry(1'b1, trk_dirty[lk_trk], lk_bank_epoch[b], lk_part, lk_tag, lk_trk_fptr);
+            make_entry(1'b1, trk_dirty_pad[lk_trk], lk_bank_epoch[b], lk_part, lk_tag, lk_trk_fptr);
       end else if (lk_capture) begin
         // A capture carries tag zero, which can match a stored line, so it
         // is tested ahead of the hit to keep the dirty bits it hands over.
@@ -841,7 +846,7 @@ module bslc_sctl_dec_decide #(
       .lk_cap_abandon_s7     (lk_cap_abandon),
       .lk_cap_vec_s7         (lk_cap_vec),
       .lk_move_ok_s7         (lk_move_ok),
-      .lk_move_dirty_s7      (trk_dirty[lk_trk]),
+      .lk_move_dirty_s7      (trk_dirty_pad[lk_trk]),
       .lk_trk_write_s7       (lk_trk_write),
       .lk_trk_write_idx_s7   (lk_trk_line_holder),
       .dlock_hit_s8          (dlock_hit_s8),
