@@ -151,6 +151,7 @@ module bslc_sctl_mnt #(
   reg  [ROW_W-1:0] mnt_row_q;
   reg              mnt_row_owed_q;  // the row read of the current row is still to issue
   reg  [     15:0] mnt_mask_q;  // entries of the current row still to step
+  reg  [      1:0] mnt_sweep_q;  // cycles in the sweep state
 
   // CLEAN LOCKS
   // A clean leaves its line resident while its writeback is in flight. The
@@ -268,6 +269,7 @@ module bslc_sctl_mnt #(
       mnt_row_q        <= {ROW_W{1'b0}};
       mnt_row_owed_q   <= 1'b0;
       mnt_mask_q       <= 16'd0;
+      mnt_sweep_q      <= 2'd0;
     end else begin
       mnt_done_q <= mnt_drained;
 
@@ -340,6 +342,7 @@ module bslc_sctl_mnt #(
           if (mnt_row_finished) begin
             if (mnt_row_q == LAST_ROW) begin
               mnt_state_q <= ST_SWEEP;
+              mnt_sweep_q <= 2'd0;
             end else begin
               mnt_row_q      <= mnt_row_q + 1'b1;
               mnt_row_owed_q <= 1'b1;
@@ -347,8 +350,13 @@ module bslc_sctl_mnt #(
           end
         end
 
+        // The pause is held until the row probe of relocation sees the clean
+        // locks taken by the last steps, which it does three cycles late.
         ST_SWEEP: begin
-          mnt_state_q <= ST_DRAIN;
+          mnt_sweep_q <= mnt_sweep_q + 2'd1;
+          if (mnt_sweep_q == 2'd3) begin
+            mnt_state_q <= ST_DRAIN;
+          end
         end
 
         ST_DRAIN: begin
@@ -449,11 +457,13 @@ module bslc_sctl_mnt #(
     end
   end
 
-  assign poison_sweep     = (mnt_state_q == ST_SWEEP) && !mnt_clean_op && (mnt_scope_q != SCTL_MNT_PART);
+  assign poison_sweep     = (mnt_state_q == ST_SWEEP) && (mnt_sweep_q == 2'd0) && !mnt_clean_op &&
+      (mnt_scope_q != SCTL_MNT_PART);
   assign poison_sweep_vec = mnt_sweep_vec;
 
   // OUTPUTS
-  assign mnt_reloc_pause = (mnt_state_q == ST_PAUSE) || (mnt_state_q == ST_ROWS);
+  assign mnt_reloc_pause = (mnt_state_q == ST_PAUSE) || (mnt_state_q == ST_ROWS) ||
+      (mnt_state_q == ST_SWEEP);
   assign cur_op          = mnt_op_q;
   assign cur_scope       = mnt_scope_q;
   assign cur_part        = mnt_part_q;

@@ -95,13 +95,8 @@ module bslc_sctl_reloc #(
   wire reloc_period_end = reloc_count && ((reloc_access_q + 16'd1) >= reloc_period);
   wire                  reloc_step = cap_commit_s8;
 
-  // While maintenance holds relocation the debt stops at two rows, so the
-  // catch-up after an array walk takes no more slots ahead of demand than an
-  // ordinary overdue row.
-  localparam [SCTL_PTR_W-1:0] PAUSE_DEBT = 2;
-  wire reloc_debt_full = (reloc_debt_q == LAST_PTR) || (mnt_reloc_pause && (reloc_debt_q >= PAUSE_DEBT));
   wire [SCTL_PTR_W-1:0] reloc_debt_next = !kc_trans_active ? {SCTL_PTR_W{1'b0}} :
-      reloc_debt_q + {{(SCTL_PTR_W - 1) {1'b0}}, reloc_period_end && !reloc_debt_full} -
+      reloc_debt_q + {{(SCTL_PTR_W - 1) {1'b0}}, reloc_period_end && (reloc_debt_q != LAST_PTR)} -
       {{(SCTL_PTR_W - 1) {1'b0}}, reloc_step};
   assign reloc_ptr_next = !kc_trans_active ? {SCTL_PTR_W{1'b0}} :
       reloc_ptr_q + {{(SCTL_PTR_W - 1) {1'b0}}, reloc_step};
