@@ -859,8 +859,52 @@ module tb_slice_mnt;
     quiesce();
     if (transitions < 2) fail($sformatf("only %0d transitions finished", transitions));
 
+    // POISONED LINES
+    // Clean-invalidates whose writebacks all fail put their lines in the
+    // poisoned-line table. A partition invalidate keeps them, and an
+    // invalidate of a range walked over the array removes them.
+    traffic(2000);
+    quiesce();
+    begin
+      int listed;
+      int last;
+      int lost[$];
+      bit dirty_group[int];
+      take_snapshot();
+      for (int b = 0; b < 16; b++)
+        for (int r = 0; r < ROWS; r++)
+          if (snap[b][r].valid && snap[b][r].dirty) dirty_group[int'(snap[b][r].tag - base)] = 1'b1;
+      // The range ends after the sixth dirty line, so the table never overflows.
+      last = 0;
+      for (int g = 0; g < LINES && lost.size() < 6; g++) begin
+        if (dirty_group.exists(g)) lost.push_back(g);
+        last = g;
+      end
+      b_err_pct = 100;
+      run_mnt(OP_CLEAN_INV, SC_RANGE, 4'd0, group_lo(0), group_hi(last));
+      b_err_pct = 0;
+      failed_wb.delete();
+      listed = $countones(dut.u_sctl.u_poison.poison_valid_q);
+      if (lost.size() == 0 || listed != (lost.size() < 8 ? lost.size() : 8))
+        fail($sformatf("%0d lost lines, %0d in the poisoned-line table", lost.size(), listed));
+      foreach (lost[i]) ref_line[base + 32'(lost[i])] = mem_read(la_of(base + 32'(lost[i])));
+      for (int p = 0; p < 4; p++) begin
+        take_snapshot();
+        run_mnt(OP_INVAL, SC_PART, 4'(p), '0, '0);
+        check_quiet($sformatf("invalidate partition %0d with poisoned lines", p));
+      end
+      if ($countones(dut.u_sctl.u_poison.poison_valid_q) != listed)
+        fail("a partition invalidate changed the poisoned-line table");
+      run_mnt(OP_INVAL, SC_RANGE, 4'd0, group_lo(0), group_hi(2000));
+      if (!saw_rows) fail("the range of 2,001 groups did not walk the array");
+      if (dut.u_sctl.u_poison.poison_valid_q != 0) fail("the array walk left poisoned lines");
+      $display("poisoned lines: %0d lost, %0d listed and removed", lost.size(), listed);
+    end
+
     // FINAL FLUSH
     // The cache ends empty and memory holds every line as last written.
+    traffic(4000);
+    quiesce();
     take_snapshot();
     run_mnt(OP_CLEAN_INV, SC_ALL, 4'd0, '0, '0);
     check_quiet("final flush");
