@@ -737,9 +737,10 @@ passes is in ``bslc_sctl_decide_mnt``, beside the demand decision.
 
 The slice unit test ``slice_mnt`` (``make test``) runs every operation and
 scope at ``ROWS`` 32, ranges of 1,024 and 1,025 groups with the walk each
-takes, cleans with failed writebacks, operations under traffic, under a full
-read load and during transitions, and ends with a flush that must leave
-memory equal to the test's reference of every line. A whole-slice clean of
+takes, cleans with failed writebacks and with uncorrectable data, the
+removal of poisoned lines, operations under traffic, under a full read load
+and during transitions, and ends with a flush that must leave memory equal
+to the test's reference of every line. A whole-slice clean of
 512 dirty lines took about 3,000 cycles unloaded and about 6,600 with a read
 request offered in every cycle. With the share counter removed from a copy
 of the design, the clean under 70% load did not complete in 200,000 cycles.
@@ -879,6 +880,11 @@ per cycle per slice.
    * - Hit tests
      - Working set half the cache, so relocation moves find invalid
        candidates and do not evict the measured lines
+   * - Maintenance under full load
+     - One slot in 16, 0.0625 of the tag pipeline. An array walk of a full
+       slice needs 1,024 row steps and one entry step per dirty line, at
+       most 17,408 steps or about 280,000 cycles when every line is dirty.
+       Cleans are held to 8 in flight per slice.
 
 Timing
 ------

@@ -202,9 +202,11 @@ Limits, errors and mode changes
      - Unit ``slice_mnt`` and ``slice_mnt_s2``: cleans by array and by
        address walk with a third and a half of their writebacks answered
        SLVERR. Every failed line must be resident and dirty, every other one
-       clean with memory current, and each failure reported once. Both
-       exist. The directed top-level test of SLVERR on a clean writeback is
-       planned.
+       clean with memory current, and each failure reported once.
+       Top-level ``mnt_wb_err``: SLVERR on the writeback of a clean, then the
+       line found resident and dirty, ``WB_ERROR`` and ``WB_ERR`` set, and a
+       clean-invalidate with a failed writeback that poisons its line. All
+       exist.
    * - LE-7
      - Decoupled build. A row can hold 24 lines in motion, but the swap
        buffer has 16 entries.
@@ -297,8 +299,9 @@ Budgets
        four lines (at most 1,024 lines per slice), and over the array
        otherwise.
      - Unit ``slice_mnt``: clean-invalidate of 1,024 and of 1,025 groups,
-       each required to take its walk and checked entry by entry. Exists.
-       The top-level maintenance test at both sizes is planned.
+       each required to take its walk and checked entry by entry. Top-level
+       ``mnt_range``: ranges of 4,096, 4,100, 4,094 and 4,093 lines on
+       either side of the switch, one line and an empty range. Both exist.
    * - BU-8
      - In the decoupled build, S7 holds a popcount, a compare and a random
        pick.
@@ -462,10 +465,10 @@ as built, and the ones that held are kept here.
        reservations its op needs, ahead of demand.
      - Unit ``slice_mnt``: a whole-slice clean with a read offered in every
        cycle, within four times 16 cycles per possible step, and cleans during
-       transitions. Exists. With the share removed from a copy of the design
-       the clean under load did not complete. The top-level test, a
-       whole-cache clean-invalidate during a rekey while four ports read
-       one slice's resident lines, is planned.
+       transitions. With the share removed from a copy of the design the
+       clean under load did not complete. Top-level ``mnt_progress``: a
+       whole-cache clean-invalidate during a rekey while four ports read one
+       slice's resident lines, within a stated bound. Both exist.
    * - SR-6
      - A ninth dirty victim with an uncorrectable error overflows the
        poisoned-line table, or an uncorrectable tag error drops a dirty

@@ -1249,10 +1249,11 @@ line is in scope.
   and finds it at its destination, so it is acted on exactly once.
 * Array walk. Before it reads its first row, a slice finishes the row that
   relocation is moving and starts no new one, and it resumes relocation after
-  its last row. No line moves during the walk, and the pointer steps at most
-  once between the start and the end of the operation. While the walk runs,
-  the rows that the slice owes stop growing at two, so the transition needs
-  the demand accesses made during the walk on top of its usual count. A row
+  its last row. No line moves while the rows are read, and the pointer steps
+  at most once from the start until the last row has been read. The slice keeps
+  counting its demand accesses during the walk, and afterwards it relocates
+  the rows it owes ahead of demand, as for any overdue row, so the pointer
+  rate of `Transitions`_ holds again once it has caught up. A row
   stopped for its capture when the walk begins stays stopped until the walk
   ends, and a demand miss whose every candidate lies in that row waits as
   long.
