@@ -428,8 +428,13 @@ function automatic void line_requests(int s, ref la_t lines[$]);
   end
 endfunction
 
+// A line requested by one partition only gives that partition a miss. So does
+// a line whose first request completed before any other request of the line
+// was accepted, because that request reached the slice first.
 function automatic void model_counts();
   bit [15:0] parts [la_t];
+  int first [la_t];
+  longint unsigned next_accept [la_t];
   foreach (model_reqs[p]) begin
     model_reqs[p] = 0;
     model_lines[p] = 0;
@@ -440,12 +445,34 @@ function automatic void model_counts();
     if (!cacheable(txn[s].cache)) continue;
     line_requests(s, lines);
     foreach (lines[i]) begin
+      la_t la;
+      la = lines[i];
       model_reqs[txn[s].user]++;
-      if (!parts.exists(lines[i])) parts[lines[i]] = 0;
-      parts[lines[i]][txn[s].user] = 1'b1;
+      if (!parts.exists(la)) parts[la] = 0;
+      parts[la][txn[s].user] = 1'b1;
+      if (!first.exists(la)) begin
+        first[la] = s;
+        next_accept[la] = 64'hFFFF_FFFF_FFFF_FFFF;
+      end else if (first[la] != s) begin
+        if (txn[s].t_addr < txn[first[la]].t_addr) begin
+          if (txn[first[la]].t_addr < next_accept[la]) next_accept[la] = txn[first[la]].t_addr;
+          first[la] = s;
+        end else if (txn[s].t_addr < next_accept[la]) begin
+          next_accept[la] = txn[s].t_addr;
+        end
+      end
     end
   end
-  foreach (parts[la]) for (int p = 0; p < 16; p++) if (parts[la] == 16'(1 << p)) model_lines[p]++;
+  foreach (parts[la]) begin
+    bit single;
+    single = 0;
+    for (int p = 0; p < 16; p++)
+      if (parts[la] == 16'(1 << p)) begin
+        model_lines[p]++;
+        single = 1;
+      end
+    if (!single && txn[first[la]].t_done < next_accept[la]) model_lines[txn[first[la]].user]++;
+  end
 endfunction
 
 // end of every top-level test, once the block is idle; occupancy is compared
@@ -462,8 +489,8 @@ task automatic check_counters();
       fail($sformatf("partition %0d counts %0d hits and %0d misses, the model has %0d line requests",
                      p, h, m, model_reqs[p]));
     if (m < 32'(model_lines[p]))
-      fail($sformatf("partition %0d counts %0d misses, %0d lines were requested by it alone", p, m,
-                     model_lines[p]));
+      fail($sformatf("partition %0d counts %0d misses, %0d lines must have missed in it first", p,
+                     m, model_lines[p]));
   end
 endtask
 
