@@ -452,6 +452,7 @@ package bslc_tb_pkg;
   int rows_base [SLICES];
   int period_base [SLICES];
   bit period_moved;                          // RELOC_PERIOD written during the transition
+  longint unsigned walk_access [SLICES];     // accesses during array walks, which may owe no row
 
   function automatic int line_count(int s, int slice);
     la_t la;
@@ -481,6 +482,7 @@ package bslc_tb_pkg;
     longint unsigned owed;
     n = slice_access[slice] - access_base[slice];
     if (upper) n += open_at_start[slice];
+    else n = n > walk_access[slice] ? n - walk_access[slice] : 0;
     owed = longint'(rows_base[slice]) + n / longint'(period_base[slice]);
     // the design may keep the part of a period counted before a change
     if (upper && period_moved) owed++;
@@ -494,6 +496,7 @@ package bslc_tb_pkg;
       open_at_start[m] = 0;
       rows_base[m] = 0;
       period_base[m] = period_of(reloc_period);
+      walk_access[m] = 0;
     end
     foreach (live[s])
       if (cacheable(txn[s].cache))
@@ -509,6 +512,7 @@ package bslc_tb_pkg;
       rows_base[m] = rows_owed(m, 0, rows);
       access_base[m] = slice_access[m];
       period_base[m] = period_of(value);
+      walk_access[m] = 0;
     end
     period_moved = 1;
   endfunction
