@@ -2,7 +2,9 @@
 module bslc_sctl_mnt #(
     parameter SLICE = 0,
     parameter ROWS  = 1024,
-    parameter ROW_W = 10
+    parameter ROW_W = 10,
+    parameter BANKS = 16,
+    parameter BANK_W = 4
 ) (
     input clk,
     input rst_n,
@@ -20,7 +22,7 @@ module bslc_sctl_mnt #(
     output [      2:0] mnt_kind,
     output [     31:0] mnt_tag,
     output [ROW_W-1:0] mnt_row,
-    output [      3:0] mnt_bank,
+    output [ BANK_W-1:0] mnt_bank,
     output             mnt_data,    // the op may queue a writeback
     input              mnt_take,
 
@@ -29,11 +31,11 @@ module bslc_sctl_mnt #(
     input             res_again,
     input [      2:0] res_kind,
     input [     31:0] res_tag,
-    input [      3:0] res_bank,
-    input [     15:0] res_pend,
+    input [ BANK_W-1:0] res_bank,
+    input [  BANKS-1:0] res_pend,
     input             res_wb,
     input             res_lock,
-    input [      3:0] res_lock_bank,
+    input [ BANK_W-1:0] res_lock_bank,
     input [ROW_W-1:0] res_lock_row,
     input [     31:0] res_lock_tag,
 
@@ -55,8 +57,8 @@ module bslc_sctl_mnt #(
     output [33:0] cur_hi,
 
     // clean locks
-    input  [16*ROW_W-1:0] cmp_rows_s6,
-    output [        15:0] mnt_loc_lock_s7,
+    input  [BANKS*ROW_W-1:0] cmp_rows_s6,
+    output [    BANKS-1:0] mnt_loc_lock_s7,
     input  [   ROW_W-1:0] probe_row,
     output                mnt_row_busy,
 
@@ -150,8 +152,8 @@ module bslc_sctl_mnt #(
   // ARRAY WALK
   reg  [ROW_W-1:0] mnt_row_q;
   reg              mnt_row_owed_q;  // the row read of the current row is still to issue
-  reg  [     15:0] mnt_mask_q;  // entries of the current row still to step
-  reg  [      1:0] mnt_sweep_q;  // cycles in the sweep state
+  reg  [BANKS-1:0] mnt_mask_q;  // entries of the current row still to step
+  reg              mnt_array_q;  // the operation walks the array
 
   // CLEAN LOCKS
   // A clean leaves its line resident while its writeback is in flight. The
@@ -159,7 +161,7 @@ module bslc_sctl_mnt #(
   // failed writeback can mark the line dirty again where it stands.
   reg  [LOCKS-1:0] lock_valid_q;
   reg  [     31:0] lock_tag_q     [0:LOCKS-1];
-  reg  [      3:0] lock_bank_q    [0:LOCKS-1];
+  reg  [BANK_W-1:0] lock_bank_q   [0:LOCKS-1];
   reg  [ROW_W-1:0] lock_row_q     [0:LOCKS-1];
 
   reg  [LOCK_W-1:0] lock_count;
@@ -188,23 +190,26 @@ module bslc_sctl_mnt #(
   wire mnt_addr_req = (mnt_state_q == ST_ADDR) && mnt_addr_room && mnt_lock_room &&
       (!mnt_queue_empty || mnt_cand_valid_q);
 
-  reg  [3:0] mnt_entry_bank;
+  localparam [BANKS-1:0] NO_BANKS = {BANKS{1'b0}};
+  localparam [BANKS-1:0] ONE_BANK = {{(BANKS - 1) {1'b0}}, 1'b1};
+
+  reg  [BANK_W-1:0] mnt_entry_bank;
   always @* begin
-    mnt_entry_bank = 4'd0;
-    for (i = 15; i >= 0; i = i - 1) begin
+    mnt_entry_bank = {BANK_W{1'b0}};
+    for (i = BANKS - 1; i >= 0; i = i - 1) begin
       if (mnt_mask_q[i]) begin
-        mnt_entry_bank = i[3:0];
+        mnt_entry_bank = i[BANK_W-1:0];
       end
     end
   end
 
-  wire mnt_entry_req = (mnt_state_q == ST_ROWS) && (mnt_mask_q != 16'd0) && mnt_lock_room;
-  wire mnt_row_req = (mnt_state_q == ST_ROWS) && (mnt_mask_q == 16'd0) && mnt_row_owed_q &&
+  wire mnt_entry_req = (mnt_state_q == ST_ROWS) && (mnt_mask_q != NO_BANKS) && mnt_lock_room;
+  wire mnt_row_req = (mnt_state_q == ST_ROWS) && (mnt_mask_q == NO_BANKS) && mnt_row_owed_q &&
       (mnt_inflight_q == {CNT_W{1'b0}});
 
   assign mnt_req  = mnt_addr_req || mnt_entry_req || mnt_row_req;
   assign mnt_kind = (mnt_state_q == ST_ADDR) ? SCTL_PASS_MNT_LINE :
-      (mnt_mask_q != 16'd0) ? SCTL_PASS_MNT_ENTRY : SCTL_PASS_MNT_ROW;
+      (mnt_mask_q != NO_BANKS) ? SCTL_PASS_MNT_ENTRY : SCTL_PASS_MNT_ROW;
   assign mnt_tag  = (mnt_state_q != ST_ADDR) ? 32'd0 : mnt_use_queue ? mnt_queue_head : mnt_cand_tag_q;
   assign mnt_row  = mnt_row_q;
   assign mnt_bank = mnt_entry_bank;
@@ -246,7 +251,7 @@ module bslc_sctl_mnt #(
       (!mnt_cand_valid_q || mnt_take_cand);
 
   // CONTROL
-  wire mnt_row_finished = (mnt_state_q == ST_ROWS) && !mnt_row_owed_q && (mnt_mask_q == 16'd0) &&
+  wire mnt_row_finished = (mnt_state_q == ST_ROWS) && !mnt_row_owed_q && (mnt_mask_q == NO_BANKS) &&
       (mnt_inflight_q == {CNT_W{1'b0}});
   wire mnt_addr_finished = (mnt_state_q == ST_ADDR) && !mnt_walk_more_q && !mnt_cand_valid_q &&
       mnt_queue_empty && (mnt_inflight_q == {CNT_W{1'b0}});
@@ -268,8 +273,8 @@ module bslc_sctl_mnt #(
       mnt_cand_tag_q   <= 32'd0;
       mnt_row_q        <= {ROW_W{1'b0}};
       mnt_row_owed_q   <= 1'b0;
-      mnt_mask_q       <= 16'd0;
-      mnt_sweep_q      <= 2'd0;
+      mnt_mask_q       <= NO_BANKS;
+      mnt_array_q      <= 1'b0;
     end else begin
       mnt_done_q <= mnt_drained;
 
@@ -291,7 +296,8 @@ module bslc_sctl_mnt #(
           mnt_cand_valid_q <= 1'b0;
           mnt_row_q        <= {ROW_W{1'b0}};
           mnt_row_owed_q   <= 1'b1;
-          mnt_mask_q       <= 16'd0;
+          mnt_mask_q       <= NO_BANKS;
+          mnt_array_q      <= !mnt_by_addr && !((mnt_scope_q == SCTL_MNT_RANGE) && mnt_empty);
           if ((mnt_scope_q == SCTL_MNT_RANGE) && mnt_empty) begin
             mnt_state_q <= ST_DRAIN;
           end else if (mnt_by_addr) begin
@@ -336,13 +342,14 @@ module bslc_sctl_mnt #(
             end
           end else begin
             mnt_mask_q <= (mnt_mask_q &
-                           ~({15'd0, mnt_take && (mnt_kind == SCTL_PASS_MNT_ENTRY)} << mnt_entry_bank)) |
-                ({15'd0, res_valid && res_again && (res_kind == SCTL_PASS_MNT_ENTRY)} << res_bank);
+                           ~((mnt_take && (mnt_kind == SCTL_PASS_MNT_ENTRY)) ? ONE_BANK << mnt_entry_bank :
+                             NO_BANKS)) |
+                ((res_valid && res_again && (res_kind == SCTL_PASS_MNT_ENTRY)) ? ONE_BANK << res_bank :
+                 NO_BANKS);
           end
           if (mnt_row_finished) begin
             if (mnt_row_q == LAST_ROW) begin
               mnt_state_q <= ST_SWEEP;
-              mnt_sweep_q <= 2'd0;
             end else begin
               mnt_row_q      <= mnt_row_q + 1'b1;
               mnt_row_owed_q <= 1'b1;
@@ -350,13 +357,8 @@ module bslc_sctl_mnt #(
           end
         end
 
-        // The pause is held until the row probe of relocation sees the clean
-        // locks taken by the last steps, which it does three cycles late.
         ST_SWEEP: begin
-          mnt_sweep_q <= mnt_sweep_q + 2'd1;
-          if (mnt_sweep_q == 2'd3) begin
-            mnt_state_q <= ST_DRAIN;
-          end
+          mnt_state_q <= ST_DRAIN;
         end
 
         ST_DRAIN: begin
@@ -415,14 +417,14 @@ module bslc_sctl_mnt #(
   end
 
   // LOCK COMPARE AND ROW PROBE
-  reg [15:0] lock_loc_c;
+  reg [BANKS-1:0] lock_loc_c;
   reg [LOCKS-1:0] lock_in_row_c;
-  reg [15:0] lock_loc_q;
+  reg [BANKS-1:0] lock_loc_q;
   reg lock_in_row_q;
   reg lock_row_busy_q;
 
   always @* begin
-    lock_loc_c = 16'd0;
+    lock_loc_c = NO_BANKS;
     for (i = 0; i < LOCKS; i = i + 1) begin
       if (lock_valid_q[i] && (cmp_rows_s6[ROW_W*lock_bank_q[i]+:ROW_W] == lock_row_q[i])) begin
         lock_loc_c[lock_bank_q[i]] = 1'b1;
@@ -433,7 +435,7 @@ module bslc_sctl_mnt #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_loc_q      <= 16'd0;
+      lock_loc_q      <= NO_BANKS;
       lock_in_row_q   <= 1'b0;
       lock_row_busy_q <= 1'b0;
     end else begin
@@ -457,13 +459,14 @@ module bslc_sctl_mnt #(
     end
   end
 
-  assign poison_sweep     = (mnt_state_q == ST_SWEEP) && (mnt_sweep_q == 2'd0) && !mnt_clean_op &&
-      (mnt_scope_q != SCTL_MNT_PART);
+  assign poison_sweep     = (mnt_state_q == ST_SWEEP) && !mnt_clean_op && (mnt_scope_q != SCTL_MNT_PART);
   assign poison_sweep_vec = mnt_sweep_vec;
 
   // OUTPUTS
-  assign mnt_reloc_pause = (mnt_state_q == ST_PAUSE) || (mnt_state_q == ST_ROWS) ||
-      (mnt_state_q == ST_SWEEP);
+  // An array walk holds relocation until the operation completes, so the
+  // pointer steps at most once in the whole operation. This also covers the
+  // three cycles that the row probe of relocation takes to see a new lock.
+  assign mnt_reloc_pause = mnt_array_q && (mnt_state_q != ST_IDLE) && (mnt_state_q != ST_SETUP);
   assign cur_op          = mnt_op_q;
   assign cur_scope       = mnt_scope_q;
   assign cur_part        = mnt_part_q;
