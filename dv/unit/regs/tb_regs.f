@@ -5,4 +5,5 @@ rtl/regs/bslc_regs_cnt.v
 rtl/regs/bslc_regs_mnt.v
 rtl/regs/bslc_regs.v
 dv/checkers/bslc_regs_chk.sv
+dv/checkers/bslc_regs_mnt_chk.sv
 dv/unit/regs/tb_regs.sv
