@@ -711,6 +711,9 @@ passes is in ``bslc_sctl_decide_mnt``, beside the demand decision.
   line has a place.
 * Array walk. The engine raises ``mnt_reloc_pause`` and waits until
   relocation reports that no capture or move is left, then walks the rows.
+  The pause is held until the operation completes, which also covers the
+  three cycles that the row probe of relocation takes to see a new clean
+  lock.
   One row pass is in flight at a time, followed by the entry steps of its
   mask, and the next row starts once every step of the current row has
   committed.

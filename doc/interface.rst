@@ -1248,9 +1248,9 @@ line is in scope.
   is not acted on when the walk meets it. The slice looks it up again later
   and finds it at its destination, so it is acted on exactly once.
 * Array walk. Before it reads its first row, a slice finishes the row that
-  relocation is moving and starts no new one, and it resumes relocation after
-  its last row. No line moves while the rows are read, and the pointer steps
-  at most once from the start until the last row has been read. The slice keeps
+  relocation is moving and starts no new one. It resumes relocation when the
+  operation completes, so no line moves during the walk and the pointer steps
+  at most once between the start and the completion. The slice keeps
   counting its demand accesses during the walk, and afterwards it relocates
   the rows it owes ahead of demand, as for any overdue row, so the pointer
   rate of `Transitions`_ holds again once it has caught up. A row
