@@ -50,6 +50,11 @@ one interrupt reports errors.
   cannot be recorded.
 - Random victim selection from a keyed generator, preferring invalid ways,
   with per-partition caps.
+- Maintenance: clean, invalidate and clean-invalidate by address range, by
+  partition or for the whole cache, in both key slots during a transition.
+  Ranges of up to 1,024 lines per slice are walked by address, everything
+  else over the array, and each slice gives the walk one tag-pipeline slot
+  in 16 under any load.
 - Per-partition weighted arbitration in the crossbar, per-partition hit, miss
   and occupancy counters, an ECC log that counts every error of every slice,
   and a maskable interrupt with seven causes.
@@ -113,6 +118,5 @@ measurement or formal proof has been run yet.
 ## Known issues
 
 Every known issue, missed target and feature not yet built is listed, a line
-and a reason each, in `dv/known_issues.list`. The main ones are that the
-decoupled build and the maintenance engine are not built yet, so only the
-skewed build ships and every maintenance start is refused.
+and a reason each, in `dv/known_issues.list`. The main one is that the
+decoupled build is not built yet, so only the skewed build ships.
