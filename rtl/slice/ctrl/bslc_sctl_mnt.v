@@ -185,10 +185,13 @@ module bslc_sctl_mnt #(
 
   // S0 REQUEST
   wire [CNT_W-1:0] mnt_queue_used = {{(CNT_W - $clog2(QUEUE + 1)) {1'b0}}, mnt_queue_count};
+  // A new line needs room in the queue, a queued one already has it, so a queue
+  // full of locked lines still drains.
   wire mnt_addr_room = ((mnt_inflight_q + mnt_queue_used) < QUEUE_ROOM);
-  wire mnt_use_queue = !mnt_queue_empty && (!mnt_cand_valid_q || (mnt_queue_used >= QUEUE_HALF));
-  wire mnt_addr_req = (mnt_state_q == ST_ADDR) && mnt_addr_room && mnt_lock_room &&
-      (!mnt_queue_empty || mnt_cand_valid_q);
+  wire mnt_use_queue = !mnt_queue_empty &&
+      (!mnt_cand_valid_q || !mnt_addr_room || (mnt_queue_used >= QUEUE_HALF));
+  wire mnt_addr_req = (mnt_state_q == ST_ADDR) && mnt_lock_room &&
+      (mnt_use_queue || (mnt_cand_valid_q && mnt_addr_room));
 
   localparam [BANKS-1:0] NO_BANKS = {BANKS{1'b0}};
   localparam [BANKS-1:0] ONE_BANK = {{(BANKS - 1) {1'b0}}, 1'b1};
