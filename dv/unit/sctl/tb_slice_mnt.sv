@@ -331,6 +331,8 @@ module tb_slice_mnt;
   int r_beat = 0;
   int down_writes = 0;
   int b_err_pct = 0;
+  int rd_lat_min = 10;
+  int rd_lat_max = 60;
   bit failed_wb[logic [33:0]];
 
   always @(posedge clk) begin
@@ -340,7 +342,7 @@ module tb_slice_mnt;
         r.id = m_arid;
         r.la = m_araddr[39:6];
         r.resp = 2'd0;
-        r.t_ready = cycle + $urandom_range(60, 10);
+        r.t_ready = cycle + $urandom_range(rd_lat_max, rd_lat_min);
         ar_q.push_back(r);
       end
       if (m_awvalid && m_awready) begin
@@ -394,7 +396,8 @@ module tb_slice_mnt;
 
   // REQUEST SOURCE
   // Mode 0 sends reads and writes to any line, mode 1 only to lines outside
-  // the range under test, mode 2 only reads, every cycle that it can.
+  // the range under test, mode 2 only reads, and mode 3 one read of each line
+  // in slow_pool.
   typedef struct {
     bit           write;
     logic [31:0]  tag;
@@ -412,6 +415,7 @@ module tb_slice_mnt;
   bit traffic_on = 1'b0;
   int traffic_mode = 0;
   int traffic_rate = 70;
+  logic [31:0] slow_pool[$];  // lines for mode 3, each read once
 
   always @(posedge clk) begin
     xsl_req_valid <= 1'b0;
@@ -421,10 +425,12 @@ module tb_slice_mnt;
       if (traffic_on && req_credits > 0 && wd_credits > 0 && free_keys.size() > 0 &&
           $urandom_range(99) < traffic_rate) begin
         automatic logic [31:0] tag = pool[$urandom_range(LINES-1)];
-        if (!busy.exists(tag) && !(traffic_mode == 1 && tag_in_range(tag))) begin
+        if (traffic_mode == 3) tag = (slow_pool.size() > 0) ? slow_pool[0] : pool[0];
+        if (!busy.exists(tag) && !(traffic_mode == 1 && tag_in_range(tag)) &&
+            !(traffic_mode == 3 && (slow_pool.size() == 0 || tag != slow_pool[0]))) begin
           automatic pend_t p;
           automatic int key = free_keys.pop_front();
-          automatic bit write = (traffic_mode == 2) ? 1'b0 : 1'($urandom_range(1));
+          automatic bit write = (traffic_mode >= 2) ? 1'b0 : 1'($urandom_range(1));
           automatic bit full = $urandom_range(2) == 0;
           automatic logic [511:0] data;
           automatic logic [63:0] mask;
@@ -441,6 +447,7 @@ module tb_slice_mnt;
           end
           pend[key] = p;
           busy[tag] = 1'b1;
+          if (traffic_mode == 3) void'(slow_pool.pop_front());
           req_credits--;
           sent++;
           xsl_req_valid <= 1'b1;
@@ -449,7 +456,7 @@ module tb_slice_mnt;
             7'(key & 127),
             2'(key >> 7),
             4'($urandom_range(3)),
-            1'((traffic_mode == 2) || ($urandom_range(9) != 0)),
+            1'((traffic_mode >= 2) || ($urandom_range(9) != 0)),
             2'(write)
           };
           xsl_wdata <= data;
@@ -756,6 +763,37 @@ module tb_slice_mnt;
     b_err_pct = 0;
     check_quiet("address clean with errors");
     failed_wb.delete();
+
+    // A QUEUE OF LOCKED LINES
+    // Slow fills keep more lines of the range locked than the engine's retry
+    // queue holds, and the walk must still finish once they land.
+    traffic(2000);
+    quiesce();
+    begin
+      int misses;
+      take_snapshot();
+      for (int g = 300; g < LINES && slow_pool.size() < 40; g++) begin
+        automatic bit resident = 1'b0;
+        for (int b = 0; b < 16; b++)
+          for (int r = 0; r < ROWS; r++)
+            if (snap[b][r].valid && snap[b][r].tag == base + 32'(g)) resident = 1'b1;
+        if (!resident) slow_pool.push_back(base + 32'(g));
+      end
+      misses = slow_pool.size();
+      rd_lat_min = 3000;
+      rd_lat_max = 3500;
+      traffic(400, 3, 100);
+      traffic_on = 1'b0;
+      repeat (100) @(posedge clk);
+      run_mnt(OP_CLEAN_INV, SC_RANGE, 4'd0, group_lo(300), group_hi(599));
+      rd_lat_min = 10;
+      rd_lat_max = 60;
+      $display("%0d slow fills in the range, walk %0d cycles", misses, mnt_cycles);
+      if (misses < 20 || slow_pool.size() != 0) fail($sformatf("%0d slow fills, %0d not sent", misses, slow_pool.size()));
+      if (mnt_cycles < 2500) fail("the walk did not wait for the slow fills");
+      quiesce();
+      check_range_gone("walk behind slow fills");
+    end
 
     // UNCORRECTABLE DATA IN A CLEAN
     // Two flipped bits in a word of three dirty lines. Their cleans send no
