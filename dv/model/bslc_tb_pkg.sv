@@ -450,9 +450,9 @@ package bslc_tb_pkg;
   longint unsigned access_base [SLICES];
   longint unsigned open_at_start [SLICES];
   int rows_base [SLICES];
+  int rows_base_hi [SLICES];                 // upper bound of the rows owed at the last period change
   int period_base [SLICES];
   bit period_moved;                          // RELOC_PERIOD written during the transition
-  longint unsigned walk_access [SLICES];     // accesses during array walks, which may owe no row
 
   function automatic int line_count(int s, int slice);
     la_t la;
@@ -482,8 +482,7 @@ package bslc_tb_pkg;
     longint unsigned owed;
     n = slice_access[slice] - access_base[slice];
     if (upper) n += open_at_start[slice];
-    else n = n > walk_access[slice] ? n - walk_access[slice] : 0;
-    owed = longint'(rows_base[slice]) + n / longint'(period_base[slice]);
+    owed = longint'(upper ? rows_base_hi[slice] : rows_base[slice]) + n / longint'(period_base[slice]);
     // the design may keep the part of a period counted before a change
     if (upper && period_moved) owed++;
     if (owed > longint'(rows)) owed = rows;
@@ -495,8 +494,8 @@ package bslc_tb_pkg;
       access_base[m] = slice_access[m];
       open_at_start[m] = 0;
       rows_base[m] = 0;
+      rows_base_hi[m] = 0;
       period_base[m] = period_of(reloc_period);
-      walk_access[m] = 0;
     end
     foreach (live[s])
       if (cacheable(txn[s].cache))
@@ -509,10 +508,10 @@ package bslc_tb_pkg;
     reloc_period = value;
     if (!in_transition) return;
     for (int m = 0; m < SLICES; m++) begin
+      rows_base_hi[m] = rows_owed(m, 1, rows);
       rows_base[m] = rows_owed(m, 0, rows);
       access_base[m] = slice_access[m];
       period_base[m] = period_of(value);
-      walk_access[m] = 0;
     end
     period_moved = 1;
   endfunction

@@ -82,7 +82,7 @@ endtask
 function automatic int rk_need(int slice, int target);
   longint done;
   longint want;
-  done = longint'(slice_access[slice] - access_base[slice]) - longint'(walk_access[slice]);
+  done = longint'(slice_access[slice] - access_base[slice]);
   want = longint'(target - rows_base[slice]) * longint'(period_base[slice]);
   return want > done ? int'(want - done) : 0;
 endfunction
