@@ -1068,10 +1068,10 @@ task automatic t_regs();
   apb_rd(REG_IRQ_ENABLE, v);
   if (v != 32'h7F) fail($sformatf("IRQ_ENABLE reads %08x after writing ones", v));
   apb_wr(REG_IRQ_ENABLE, 32'h0);
-  apb_wr(12'h030, 32'h1 | (32'd1 << 1));
+  apb_wr(12'h030, 32'h1 | (32'd3 << 3));
   wait_cycles(5);
   apb_rd(12'h034, v);
-  if (!v[2] || v[0]) fail($sformatf("maintenance start not refused in this build: MNT_STATUS %08x", v));
+  if (v != 32'h4) fail($sformatf("maintenance start with SCOPE 3 not refused: MNT_STATUS %08x", v));
   wait_init();
   apb_rd(REG_STATUS, v);
   if (v != 32'h1) fail($sformatf("STATUS reads %08x after initialization", v));
@@ -1645,6 +1645,7 @@ endtask
 `include "bslc_tests_rekey.svh"
 `include "bslc_tests_review.svh"
 `include "bslc_tests_regs.svh"
+`include "bslc_tests_mnt.svh"
 `include "bslc_bound.svh"
 
 task automatic run_test(string name);
@@ -1682,6 +1683,7 @@ task automatic run_test(string name);
       run_test_rekey(name, found);
       if (!found) run_test_review(name, found);
       if (!found) run_test_regs(name, found);
+      if (!found) run_test_mnt(name, found);
       if (!found) begin
         fail($sformatf("unknown test %s", name));
         $display("TEST FAILED %s", name);

@@ -624,7 +624,7 @@ task automatic t_regs_map();
   reg_expect(REG_MNT_STATUS, 32'h4, "start with SCOPE 3");
   reg_expect(REG_MNT_CTRL, 32'h0, "MNT_CTRL.START after a refused start", 32'h1);
   reg_wr(REG_MNT_CTRL, 32'h0000_021A);
-  reg_wr(REG_MNT_CTRL, 32'h0000_0F07);
+  reg_wr(REG_MNT_CTRL, 32'h0000_0F19);
   reg_expect(REG_MNT_CTRL, 32'h21A, "MNT_CTRL after a refused start");
   reg_wr(REG_MNT_CTRL, 32'h0);
   reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after refused starts");
@@ -878,11 +878,13 @@ task automatic t_regs_irq();
   expect_resp(rd(0, 8'h26, pa_of(x), 1), OKAY);
   wait_idle();
 
-  // maintenance is not built: every start is refused and MNT_DONE stays clear
+  // starts without an operation or with scope 3 are refused and MNT_DONE stays
+  // clear; the maintenance tests raise it
   mon_clear();
   reg_wr(REG_IRQ_ENABLE, IRQ_ALL);
   for (int op = 0; op < 4; op++)
     for (int scope = 0; scope < 4; scope++) begin
+      if (op != 0 && scope != 3) continue;
       reg_wr(REG_MNT_CTRL, 32'h1 | 32'(op << 1) | 32'(scope << 3));
       wait_cycles(20);
       reg_expect(REG_MNT_STATUS, 32'h4, $sformatf("start with OP %0d SCOPE %0d", op, scope));
