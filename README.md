@@ -56,6 +56,11 @@ one interrupt reports errors.
   cannot be recorded.
 - Random victim selection from a keyed generator, preferring invalid ways,
   with per-partition caps.
+- Maintenance: clean, invalidate and clean-invalidate by address range, by
+  partition or for the whole cache, in both key slots during a transition.
+  Ranges of up to 1,024 lines per slice are walked by address, everything
+  else over the array, and each slice gives the walk one tag-pipeline slot
+  in 16 under any load.
 - Per-partition weighted arbitration in the crossbar, per-partition hit, miss
   and occupancy counters, an ECC log that counts every error of every slice,
   and a maskable interrupt with seven causes.
@@ -120,4 +125,5 @@ measurement or formal proof has been run yet.
 
 Every known issue, missed target and feature not yet built is listed, a line
 and a reason each, in `dv/known_issues.list`. The main one is that the
-maintenance engine is not built yet, so every maintenance start is refused.
+maintenance engine runs only in the skewed build. In the decoupled build the
+decision does not take the maintenance passes yet.
