@@ -21,6 +21,7 @@ rtl/port/bslc_port.v
 rtl/regs/bslc_regs_ecc.v
 rtl/regs/bslc_regs_irq.v
 rtl/regs/bslc_regs_cnt.v
+rtl/regs/bslc_regs_mnt.v
 rtl/regs/bslc_regs.v
 rtl/common/bslc_rst_sync.v
 rtl/idf/bslc_idf_cipher.v
@@ -34,7 +35,9 @@ rtl/slice/ctrl/bslc_sctl_dec_reloc.v
 rtl/slice/ctrl/bslc_sctl_rptr.v
 rtl/slice/ctrl/bslc_sctl_dec_lookup.v
 rtl/slice/ctrl/bslc_sctl_dec_commit.v
+rtl/slice/ctrl/bslc_sctl_dec_decide_mnt.v
 rtl/slice/ctrl/bslc_sctl_dec_decide.v
+rtl/slice/ctrl/bslc_sctl_mnt.v
 rtl/slice/ctrl/bslc_sctl_mshr.v
 rtl/slice/ctrl/bslc_sctl_occ.v
 rtl/slice/ctrl/bslc_sctl_poison.v

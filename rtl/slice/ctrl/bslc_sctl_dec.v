@@ -85,6 +85,24 @@ module bslc_sctl_dec #(
     input [        3:0] sdat_reloc_done_idx,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // failed cleans and maintenance writebacks
+    input  [WBTS-1:0] sdat_wbt_redirty,
+    output            sctl_wbt_release,
+    output [     5:0] sctl_wbt_release_idx,
+    input             sdat_mnt_wb_done,
+    input             sdat_mnt_wb_keep,
+    input  [    31:0] sdat_mnt_wb_tag,
+    input             sdat_mnt_wb_drop,
+
+    // maintenance
+    input         mnt_valid,
+    input  [ 1:0] mnt_op,
+    input  [ 1:0] mnt_scope,
+    input  [ 3:0] mnt_part,
+    input  [33:0] mnt_lo,
+    input  [33:0] mnt_hi,
+    output        sl_mnt_done,
+
     // events
     output             sctl_ev_hit_valid,
     output [      3:0] sctl_ev_hit_part,
@@ -194,7 +212,22 @@ module bslc_sctl_dec #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ISSUE
+  // Any pass, kept for the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                 sctl_take_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 sctl_take_mshr_pass;
+  wire                 sctl_take_wbt_pass;
+  wire                 sctl_take_mnt;
+  wire                 wbt_pass_req;
+  wire [          5:0] wbt_pass_idx;
+  wire [         31:0] wbt_pass_line;
+  wire                 mnt_req;
+  wire [          2:0] mnt_kind;
+  wire [         31:0] mnt_tag;
+  wire [    ROW_W-1:0] mnt_row;
+  wire [SCTL_DEC_BANK_W-1:0] mnt_bank;
+  wire                 mnt_data;
   wire                 sctl_take_replay;
   wire                 sctl_take_demand;
   wire                 sctl_take_reloc;
@@ -299,6 +332,15 @@ module bslc_sctl_dec #(
       .reloc_row         (reloc_row),
       .reloc_dent        (reloc_dent),
       .reloc_aux         (reloc_aux),
+      .wbt_pass_req      (wbt_pass_req),
+      .wbt_pass_idx      (wbt_pass_idx),
+      .wbt_pass_line     (wbt_pass_line),
+      .mnt_req           (mnt_req),
+      .mnt_kind          (mnt_kind),
+      .mnt_tag           (mnt_tag),
+      .mnt_row           (mnt_row),
+      .mnt_bank          (mnt_bank),
+      .mnt_data          (mnt_data),
       .mshr_ret_s8       (sctl_mshr_ret_s8),
       .wbt_ret_s8        (sctl_wbt_ret_s8),
       .dop_ret_s8        (sctl_dop_ret_s8),
@@ -307,6 +349,9 @@ module bslc_sctl_dec #(
       .sdat_wbt_credit   (sdat_wbt_credit),
       .sdat_dop_credit   (sdat_dop_credit),
       .take_pass         (sctl_take_pass),
+      .take_mshr_pass    (sctl_take_mshr_pass),
+      .take_wbt_pass     (sctl_take_wbt_pass),
+      .take_mnt          (sctl_take_mnt),
       .take_replay       (sctl_take_replay),
       .take_demand       (sctl_take_demand),
       .take_reloc        (sctl_take_reloc),
@@ -627,6 +672,33 @@ module bslc_sctl_dec #(
   wire [             10:0] dlock_idx_s8;
   wire [              1:0] dlock_gen_s8;
 
+  // MAINTENANCE RESULTS AND STATE
+  wire                     sctl_mnt_res_valid_s8;
+  wire                     sctl_mnt_res_again_s8;
+  wire [              2:0] sctl_mnt_res_kind_s8;
+  wire [SCTL_DEC_BANK_W-1:0] sctl_mnt_res_bank_s8;
+  wire [        BANKS-1:0] sctl_mnt_res_pend_s8;
+  wire                     sctl_mnt_res_wb_s8;
+  wire                     sctl_mnt_res_lock_s8;
+  wire [SCTL_DEC_BANK_W-1:0] sctl_mnt_lock_bank_s8;
+  wire [        ROW_W-1:0] sctl_mnt_lock_row_s8;
+  wire [             31:0] sctl_mnt_lock_tag_s8;
+  wire                     sctl_wbt_release_s8;
+  wire                     sctl_wbt_again_s8;
+  wire [        BANKS-1:0] mnt_loc_lock_s7;
+  wire                     mnt_row_busy;
+  wire                     mnt_reloc_pause;
+  wire                     reloc_paused;
+  wire [              1:0] mnt_cur_op;
+  wire [              1:0] mnt_cur_scope;
+  wire [              3:0] mnt_cur_part;
+  wire [             33:0] mnt_cur_lo;
+  wire [             33:0] mnt_cur_hi;
+  wire [              7:0] poison_valid;
+  wire [         8*32-1:0] poison_tags;
+  wire                     mnt_poison_sweep;
+  wire [              7:0] mnt_poison_sweep_vec;
+
   // MSHRS
   // Only an allocating S8 op keeps its pick from the S7 op. A pass or a
   // relocation op holds no MSHR credit, and its pick can be the one MSHR
@@ -667,7 +739,7 @@ module bslc_sctl_dec #(
       .mshr_pass_reqw      (mshr_pass_reqw),
       .mshr_pass_wslot     (mshr_pass_wslot),
       .mshr_pass_wfull     (mshr_pass_wfull),
-      .mshr_pass_take      (sctl_take_pass),
+      .mshr_pass_take      (sctl_take_mshr_pass),
       .mshr_cmp_tag_s6     (sctl_tag_s6),
       .mshr_cmp_rows_s6    (sctl_rows_s6),
       .mshr_line_match_s7  (mshr_line_match_s7),
@@ -700,12 +772,22 @@ module bslc_sctl_dec #(
       .wbt_cmp_tag_s6 (sctl_tag_s6),
       .wbt_match_s7   (wbt_match_s7),
       .wbt_gen        (wbt_gen),
+      .sdat_wbt_redirty(sdat_wbt_redirty),
+      .wbt_pass_req   (wbt_pass_req),
+      .wbt_pass_idx   (wbt_pass_idx),
+      .wbt_pass_line  (wbt_pass_line),
+      .wbt_pass_take  (sctl_take_wbt_pass),
+      .wbt_pass_again (sctl_wbt_again_s8),
+      .wbt_pass_idx_s8(sctl_ref_s8),
       .wbt_dlock_set  (sctl_wbt_dlock_s8),
       .wbt_dlock_dent (sctl_wbt_dlock_dent_s8),
       .wbt_dlock_issue(sdat_victim_retire),
       .wbt_dent_lock  (wbt_dent_lock),
       .wbt_dent       (wbt_dent)
   );
+
+  assign sctl_wbt_release     = sctl_wbt_release_s8;
+  assign sctl_wbt_release_idx = sctl_ref_s8;
 
   // DATA-ENTRY LOCKS
   // Only an installing MSHR holds a data entry, so a non-allocating read miss
@@ -844,9 +926,12 @@ module bslc_sctl_dec #(
       .sdat_poison_tag  (sdat_poison_tag),
       .poison_cmp_tag_s6(sctl_tag_s6),
       .poison_match_s7  (poison_match_s7),
-      .poison_clear     (sctl_poison_clear_s8),
-      .poison_clear_vec (sctl_poison_vec_s8),
-      .poison_overflow  (sctl_ev_poison_ovf)
+      .poison_clear     (sctl_poison_clear_s8 || mnt_poison_sweep),
+      .poison_clear_vec ((sctl_poison_clear_s8 ? sctl_poison_vec_s8 : 8'd0) |
+                         (mnt_poison_sweep ? mnt_poison_sweep_vec : 8'd0)),
+      .poison_overflow  (sctl_ev_poison_ovf),
+      .poison_valid     (poison_valid),
+      .poison_tags      (poison_tags)
   );
 
   // One keyed generator serves the victim rank, the skew tie and the draw.
@@ -861,10 +946,6 @@ module bslc_sctl_dec #(
   );
 
   // RELOCATION
-  // The maintenance pause is not wired in this build.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire reloc_paused;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   bslc_sctl_dec_reloc #(
       .ROWS  (ROWS),
@@ -878,7 +959,7 @@ module bslc_sctl_dec #(
       .kc_trans_now      (kc_trans_active),
       .cfg_reloc_period  (cfg_reloc_period),
       .take_demand       (sctl_take_demand),
-      .mnt_reloc_pause   (1'b0),
+      .mnt_reloc_pause   (mnt_reloc_pause),
       .reloc_paused      (reloc_paused),
       .reloc_req         (reloc_req),
       .reloc_overdue     (reloc_overdue),
@@ -891,7 +972,7 @@ module bslc_sctl_dec #(
       .reloc_aux         (reloc_aux),
       .reloc_take        (sctl_take_reloc),
       .reloc_probe_row   (reloc_probe_row),
-      .mshr_row_busy     (mshr_row_busy),
+      .mshr_row_busy     (mshr_row_busy || mnt_row_busy),
       .mshr_evict_pending(mshr_evict_pending),
       .cap_abandon_s8    (sctl_cap_abandon_s8),
       .cap_commit_s8     (sctl_cap_commit_s8 || sctl_cap_abandon_s8),
@@ -927,6 +1008,7 @@ module bslc_sctl_dec #(
 
   // S7 DECISION AND S8 RECORD
   bslc_sctl_dec_decide #(
+      .SLICE (SLICE),
       .ROW_W (ROW_W),
       .MSHRS (MSHRS),
       .WBTS  (WBTS),
@@ -967,6 +1049,12 @@ module bslc_sctl_dec #(
       .trk_dirty              (trk_dirty),
       .trk_dent               (trk_dent),
       .stop_row_s7            (stop_row_s7),
+      .mnt_loc_lock_s7        (mnt_loc_lock_s7),
+      .mnt_cur_op             (mnt_cur_op),
+      .mnt_cur_scope          (mnt_cur_scope),
+      .mnt_cur_part           (mnt_cur_part),
+      .mnt_cur_lo             (mnt_cur_lo),
+      .mnt_cur_hi             (mnt_cur_hi),
       .dent_held_s7           (dent_held_s7),
       .draw_valid_s7          (draw_valid_s7),
       .draw_dent_s7           (draw_dent_s7),
@@ -1045,7 +1133,84 @@ module bslc_sctl_dec #(
       .sctl_move_row_s8       (sctl_move_row_s8),
       .sctl_move_dirty_s8     (sctl_move_dirty_s8),
       .sctl_trk_write_s8      (sctl_trk_write_s8),
-      .sctl_trk_write_idx_s8  (sctl_trk_write_idx_s8)
+      .sctl_trk_write_idx_s8  (sctl_trk_write_idx_s8),
+      .sctl_mnt_res_valid_s8  (sctl_mnt_res_valid_s8),
+      .sctl_mnt_res_again_s8  (sctl_mnt_res_again_s8),
+      .sctl_mnt_res_kind_s8   (sctl_mnt_res_kind_s8),
+      .sctl_mnt_res_bank_s8   (sctl_mnt_res_bank_s8),
+      .sctl_mnt_res_pend_s8   (sctl_mnt_res_pend_s8),
+      .sctl_mnt_res_wb_s8     (sctl_mnt_res_wb_s8),
+      .sctl_mnt_res_lock_s8   (sctl_mnt_res_lock_s8),
+      .sctl_mnt_lock_bank_s8  (sctl_mnt_lock_bank_s8),
+      .sctl_mnt_lock_row_s8   (sctl_mnt_lock_row_s8),
+      .sctl_mnt_lock_tag_s8   (sctl_mnt_lock_tag_s8),
+      .sctl_wbt_release_s8    (sctl_wbt_release_s8),
+      .sctl_wbt_again_s8      (sctl_wbt_again_s8)
+  );
+
+  // MAINTENANCE
+  // A clean lock names a bank and a row, and each bank is compared at the
+  // row that its skew read.
+  reg [BANKS*ROW_W-1:0] mnt_cmp_rows_s6;
+  always @* begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      mnt_cmp_rows_s6[ROW_W*b+:ROW_W] = sctl_rows_s6[ROW_W*(b/WAYS)+:ROW_W];
+    end
+  end
+
+  bslc_sctl_mnt #(
+      .SLICE (SLICE),
+      .ROWS  (ROWS),
+      .ROW_W (ROW_W),
+      .BANKS (BANKS),
+      .BANK_W(SCTL_DEC_BANK_W)
+  ) u_mnt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mnt_valid       (mnt_valid),
+      .mnt_op          (mnt_op),
+      .mnt_scope       (mnt_scope),
+      .mnt_part        (mnt_part),
+      .mnt_lo          (mnt_lo),
+      .mnt_hi          (mnt_hi),
+      .mnt_req         (mnt_req),
+      .mnt_kind        (mnt_kind),
+      .mnt_tag         (mnt_tag),
+      .mnt_row         (mnt_row),
+      .mnt_bank        (mnt_bank),
+      .mnt_data        (mnt_data),
+      .mnt_take        (sctl_take_mnt),
+      .res_valid       (sctl_mnt_res_valid_s8),
+      .res_again       (sctl_mnt_res_again_s8),
+      .res_kind        (sctl_mnt_res_kind_s8),
+      .res_tag         (sctl_req_s8[BSLC_REQ_TAG_LSB+:BSLC_TAG_W]),
+      .res_bank        (sctl_mnt_res_bank_s8),
+      .res_pend        (sctl_mnt_res_pend_s8),
+      .res_wb          (sctl_mnt_res_wb_s8),
+      .res_lock        (sctl_mnt_res_lock_s8),
+      .res_lock_bank   (sctl_mnt_lock_bank_s8),
+      .res_lock_row    (sctl_mnt_lock_row_s8),
+      .res_lock_tag    (sctl_mnt_lock_tag_s8),
+      .wb_done         (sdat_mnt_wb_done),
+      .wb_keep         (sdat_mnt_wb_keep),
+      .wb_tag          (sdat_mnt_wb_tag),
+      .wb_drop         (sdat_mnt_wb_drop),
+      .mnt_reloc_pause (mnt_reloc_pause),
+      .reloc_paused    (reloc_paused),
+      .cur_op          (mnt_cur_op),
+      .cur_scope       (mnt_cur_scope),
+      .cur_part        (mnt_cur_part),
+      .cur_lo          (mnt_cur_lo),
+      .cur_hi          (mnt_cur_hi),
+      .cmp_rows_s6     (mnt_cmp_rows_s6),
+      .mnt_loc_lock_s7 (mnt_loc_lock_s7),
+      .probe_row       (reloc_probe_row),
+      .mnt_row_busy    (mnt_row_busy),
+      .poison_valid    (poison_valid),
+      .poison_tag      (poison_tags),
+      .poison_sweep    (mnt_poison_sweep),
+      .poison_sweep_vec(mnt_poison_sweep_vec),
+      .sl_mnt_done     (sl_mnt_done)
   );
 
   // S8 DATA-OP QUEUE

@@ -11,6 +11,7 @@ module bslc_sctl_dec_commit #(
     input lk_demand_s7,
     input lk_replay_s7,
     input lk_pass_s7,
+    input lk_data_pass_s7,
     input lk_evict_s7,
     input lk_capture_s7,
     input lk_move_s7,
@@ -204,10 +205,11 @@ module bslc_sctl_dec_commit #(
 
   // RESOURCE USE
   // Demands and replays hold an MSHR, a writeback tracker and two queue
-  // entries from S0. Destination and evict passes hold the last two.
+  // entries from S0. Destination and evict passes, and maintenance steps
+  // that may queue a writeback, hold the last two.
   wire lk_commit = !lk_act_retry_s7 && !lk_act_squash_s7;
   wire lk_held_mshr = lk_demand_s7 || lk_replay_s7;
-  wire lk_held_data = lk_held_mshr || lk_move_s7 || lk_evict_s7;
+  wire lk_held_data = lk_held_mshr || lk_move_s7 || lk_evict_s7 || lk_data_pass_s7;
   wire lk_q1_use = lk_commit && lk_q1_valid_s7;
   wire lk_q2_use = lk_commit && lk_q2_valid_s7;
   wire lk_q2_dop = lk_q2_use && lk_q2_s7[SCTL_Q_DOP_BIT];

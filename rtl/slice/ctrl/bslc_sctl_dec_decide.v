@@ -1,5 +1,6 @@
 // Decoupled lock resolution and S7 decision, registered as the S8 commit record.
 module bslc_sctl_dec_decide #(
+    parameter SLICE  = 0,
     parameter ROW_W  = 10,
     parameter MSHRS  = 64,
     parameter WBTS   = 64,
@@ -46,6 +47,14 @@ module bslc_sctl_dec_decide #(
     input [         23:0] trk_dirty,
     input [24*DENT_W-1:0] trk_dent,
     input [         10:0] stop_row_s7,
+
+    // maintenance clean locks and operation fields
+    input [23:0] mnt_loc_lock_s7,
+    input [ 1:0] mnt_cur_op,
+    input [ 1:0] mnt_cur_scope,
+    input [ 3:0] mnt_cur_part,
+    input [33:0] mnt_cur_lo,
+    input [33:0] mnt_cur_hi,
 
     // data entries: the draw, the held entries of the S7 tags, the hit check
     input               draw_valid_s7,
@@ -130,7 +139,21 @@ module bslc_sctl_dec_decide #(
     output [         4:0] sctl_trk_write_idx_s8,
     output                sctl_rp_we_s8,
     output [  DENT_W-1:0] sctl_rp_waddr_s8,
-    output [        15:0] sctl_rp_wdata_s8
+    output [        15:0] sctl_rp_wdata_s8,
+
+    // maintenance and redirty results
+    output                sctl_mnt_res_valid_s8,
+    output                sctl_mnt_res_again_s8,
+    output [         2:0] sctl_mnt_res_kind_s8,
+    output [         4:0] sctl_mnt_res_bank_s8,
+    output [        23:0] sctl_mnt_res_pend_s8,
+    output                sctl_mnt_res_wb_s8,
+    output                sctl_mnt_res_lock_s8,
+    output [         4:0] sctl_mnt_lock_bank_s8,
+    output [   ROW_W-1:0] sctl_mnt_lock_row_s8,
+    output [        31:0] sctl_mnt_lock_tag_s8,
+    output                sctl_wbt_release_s8,
+    output                sctl_wbt_again_s8
 );
 
   // Shared include files hold more constants than one module uses.
@@ -169,6 +192,8 @@ module bslc_sctl_dec_decide #(
   wire lk_pass = (lk_src == SCTL_SRC_PASS);
   wire lk_inval = lk_pass && (lk_sub == SCTL_PASS_INVAL);
   wire lk_evict = lk_pass && (lk_sub == SCTL_PASS_EVICT);
+  wire lk_mshr_pass = lk_inval || lk_evict;
+  wire lk_mnt = lk_pass && !lk_mshr_pass && (lk_sub != SCTL_PASS_REDIRTY);
   wire lk_reloc = (lk_src == SCTL_SRC_RELOC);
   wire lk_capture = lk_reloc && lk_op_s7[SCTL_OP_CAPTURE_BIT];
   wire lk_move = lk_reloc && !lk_op_s7[SCTL_OP_CAPTURE_BIT];
@@ -208,6 +233,8 @@ module bslc_sctl_dec_decide #(
   wire [BSLC_TE_FPTR_LSB-1:0] lk_own_fields;
   wire [BANKS-1:0] lk_cap_vec;
 
+  // A clean lock keeps its location from every fill and move, as an MSHR
+  // lock does, but a hit on it goes ahead.
   bslc_sctl_dec_lookup #(
       .ROW_W(ROW_W)
   ) u_lookup (
@@ -217,7 +244,7 @@ module bslc_sctl_dec_decide #(
       .lk_rdata_s7     (lk_rdata_s7),
       .lk_rptr_s7      (lk_rptr_s7),
       .kc_epoch        (kc_epoch),
-      .mshr_loc_lock_s7(mshr_loc_lock_s7),
+      .mshr_loc_lock_s7(mshr_loc_lock_s7 | mnt_loc_lock_s7),
       .trk_loc_lock_s7 (trk_loc_lock_s7),
       .stop_vec_s7     (stop_vec_s7),
       .dent_held_s7    (dent_held_s7),
@@ -295,6 +322,62 @@ module bslc_sctl_dec_decide #(
   wire lk_hit_mshr_locked = |(lk_hit_vec & mshr_loc_lock_s7);
   wire lk_hit_trk_locked = |(lk_hit_vec & trk_loc_lock_s7);
   wire lk_poisoned = |poison_match_s7;
+
+  // MAINTENANCE AND REDIRTY PASSES
+  wire                mn_again;
+  wire [   BANKS-1:0] mn_we;
+  wire [BANKS*TE_W-1:0] mn_entry;
+  wire                mn_q1_valid;
+  wire [SCTL_Q_W-1:0] mn_q1;
+  wire                mn_poison_clear;
+
+  bslc_sctl_dec_decide_mnt #(
+      .SLICE(SLICE),
+      .ROW_W(ROW_W)
+  ) u_decide_mnt (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lk_valid_s7          (lk_valid_s7),
+      .lk_op_s7             (lk_op_s7),
+      .lk_ent               (lk_ent),
+      .lk_hit               (lk_hit),
+      .lk_hit_vec           (lk_hit_vec),
+      .lk_hit_ent           (lk_hit_ent),
+      .lk_bank_rows         (lk_bank_rows),
+      .lk_tag_err           (|(lk_ecc_single | lk_ecc_double)),
+      .line_locked          (lk_line_locked),
+      .wbt_locked           (lk_wbt_locked),
+      .trk_locked           (lk_trk_locked),
+      .dopq_locked          (dopq_lock_s7),
+      .hit_loc_locked       (lk_hit_mshr_locked || lk_hit_trk_locked),
+      .mshr_loc_lock_s7     (mshr_loc_lock_s7),
+      .trk_loc_lock_s7      (trk_loc_lock_s7),
+      .dent_held_s7         (dent_held_s7),
+      .stop_vec_s7          (stop_vec_s7),
+      .cur_op               (mnt_cur_op),
+      .cur_scope            (mnt_cur_scope),
+      .cur_part             (mnt_cur_part),
+      .cur_lo               (mnt_cur_lo),
+      .cur_hi               (mnt_cur_hi),
+      .mn_again             (mn_again),
+      .mn_we                (mn_we),
+      .mn_entry             (mn_entry),
+      .mn_q1_valid          (mn_q1_valid),
+      .mn_q1                (mn_q1),
+      .mn_poison_clear      (mn_poison_clear),
+      .sctl_mnt_res_valid_s8(sctl_mnt_res_valid_s8),
+      .sctl_mnt_res_again_s8(sctl_mnt_res_again_s8),
+      .sctl_mnt_res_kind_s8 (sctl_mnt_res_kind_s8),
+      .sctl_mnt_res_bank_s8 (sctl_mnt_res_bank_s8),
+      .sctl_mnt_res_pend_s8 (sctl_mnt_res_pend_s8),
+      .sctl_mnt_res_wb_s8   (sctl_mnt_res_wb_s8),
+      .sctl_mnt_res_lock_s8 (sctl_mnt_res_lock_s8),
+      .sctl_mnt_lock_bank_s8(sctl_mnt_lock_bank_s8),
+      .sctl_mnt_lock_row_s8 (sctl_mnt_lock_row_s8),
+      .sctl_mnt_lock_tag_s8 (sctl_mnt_lock_tag_s8),
+      .sctl_wbt_release_s8  (sctl_wbt_release_s8),
+      .sctl_wbt_again_s8    (sctl_wbt_again_s8)
+  );
 
   // While lost dirty data is flagged, a miss other than a full-line write
   // answers with an error, because memory may hold a stale copy of the line.
@@ -489,6 +572,10 @@ module bslc_sctl_dec_decide #(
         end else begin
           lk_pass_wait = 1'b1;
         end
+      end else if (|(lk_owner_vec & mnt_loc_lock_s7)) begin
+        // A clean holds its line in place until its B, so that a failed one
+        // can mark it dirty again. The pass waits for the clean.
+        lk_pass_wait = 1'b1;
       end else begin
         lk_evict_done = 1'b1;
         lk_op_we      = lk_owner_vec;
@@ -531,8 +618,14 @@ module bslc_sctl_dec_decide #(
         lk_op_we = lk_hit_vec;
       end
     end else if (lk_pass) begin
-      // The decoupled build has no maintenance, so a maintenance or redirty
-      // pass commits without an effect.
+      // MAINTENANCE AND REDIRTY
+      // A pass that must go again is returned to its source, never to the
+      // retry structure.
+      lk_act_retry    = mn_again;
+      lk_op_we        = mn_we;
+      lk_q1_valid     = mn_q1_valid;
+      lk_q1           = mn_q1;
+      lk_poison_clear = mn_poison_clear;
     end else if (lk_capture) begin
       // ROW CAPTURE
       lk_cap_abandon = lk_cap_held;
@@ -749,8 +842,10 @@ module bslc_sctl_dec_decide #(
       lk_bank_epoch[b] = (b < WAYS) ? lk_epoch_s7[0] : lk_epoch_s7[1];
       if (lk_evict) begin
         lk_bank_entry[TE_W*b+:TE_W] = lk_rp_double ? {lk_draw_fptr, lk_own_fields} : {TE_W{1'b0}};
-      end else if (lk_pass || (lk_move && (b[4:0] == lk_trk))) begin
+      end else if (lk_inval || (lk_move && (b[4:0] == lk_trk))) begin
         lk_bank_entry[TE_W*b+:TE_W] = {TE_W{1'b0}};
+      end else if (lk_pass) begin
+        lk_bank_entry[TE_W*b+:TE_W] = mn_entry[TE_W*b+:TE_W];
       end else if (lk_move) begin
         lk_bank_entry[TE_W*b+:TE_W] =
             make_entry(1'b1, trk_dirty_pad[lk_trk], lk_bank_epoch[b], lk_part, lk_tag, lk_trk_fptr);
@@ -789,7 +884,8 @@ module bslc_sctl_dec_decide #(
       .lk_valid_s7           (lk_valid_s7),
       .lk_demand_s7          (lk_demand),
       .lk_replay_s7          (lk_replay),
-      .lk_pass_s7            (lk_valid_s7 && lk_pass),
+      .lk_pass_s7            (lk_valid_s7 && lk_mshr_pass),
+      .lk_data_pass_s7       (lk_valid_s7 && lk_mnt && lk_ref[0]),
       .lk_evict_s7           (lk_valid_s7 && lk_evict),
       .lk_capture_s7         (lk_valid_s7 && lk_capture),
       .lk_move_s7            (lk_valid_s7 && lk_move),

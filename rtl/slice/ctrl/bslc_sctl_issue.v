@@ -6,7 +6,8 @@ module bslc_sctl_issue #(
     parameter RETRY_DEPTH = 32,
     parameter ROW_W       = 10,
     parameter DENT_W      = 14,
-    parameter TRK_W       = (BUILD == 1) ? 5 : 4
+    parameter TRK_W       = (BUILD == 1) ? 5 : 4,
+    parameter MNT_BANK_W  = (BUILD == 1) ? 5 : 4
 ) (
     input clk,
     input rst_n,
@@ -55,7 +56,7 @@ module bslc_sctl_issue #(
     input [      2:0] mnt_kind,
     input [     31:0] mnt_tag,
     input [ROW_W-1:0] mnt_row,
-    input [      3:0] mnt_bank,
+    input [MNT_BANK_W-1:0] mnt_bank,
     input             mnt_data,
     // pass and move fields of the decoupled build
     input [       2:0] mshr_pass_sub,
@@ -230,7 +231,7 @@ module bslc_sctl_issue #(
       issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]               = {5'd0, mnt_data};
       issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W] = mnt_tag;
       issue_op[SCTL_OP_ROW_LSB+:ROW_W]                       = mnt_row;
-      issue_op[SCTL_OP_AUX_LSB+:4]                           = mnt_bank;
+      issue_op[SCTL_OP_AUX_LSB+:MNT_BANK_W]                  = mnt_bank;
     end else if (retry_sel_valid) begin
       issue_op[SCTL_OP_SRC_LSB+:2]             = SCTL_SRC_REPLAY;
       issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W] = {1'b0, retry_sel_slot};
