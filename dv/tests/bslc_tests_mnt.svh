@@ -85,7 +85,7 @@ task automatic mnt_snapshot();
   snapshot();
   mnt_before.delete();
   for (int s = 0; s < SLICES; s++)
-    for (int b = 0; b < BANKS; b++)
+    for (int b = 0; b < loop_banks; b++)
       for (int r = 0; r < loop_rows; r++) begin
         bit [287:0] word;
         mnt_line_t l;
