@@ -166,12 +166,19 @@ module bslc_sctl_dec_decide_mnt #(
     end
   endfunction
 
-  // Entry step of a walked row.
-  wire [TE_W-1:0] mn_step_ent = lk_ent[TE_W*mn_bank+:TE_W];
-  wire mn_step_scope = mn_in_scope[mn_bank];
-  wire mn_step_dirty = mn_dirty[mn_bank];
-  wire mn_step_locked = mn_loc_locked[mn_bank];
+  // Entry step of a walked row. Its fields are picked with the one-hot bank,
+  // so no select runs past the 24 banks.
   wire [BANKS-1:0] mn_step_vec = {{(BANKS - 1) {1'b0}}, 1'b1} << mn_bank;
+  wire mn_step_scope = |(mn_step_vec & mn_in_scope);
+  wire mn_step_dirty = |(mn_step_vec & mn_dirty);
+  wire mn_step_locked = |(mn_step_vec & mn_loc_locked);
+  reg [TE_W-1:0] mn_step_ent;
+  always @* begin
+    mn_step_ent = {TE_W{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      mn_step_ent = mn_step_ent | ({TE_W{mn_step_vec[b]}} & lk_ent[TE_W*b+:TE_W]);
+    end
+  end
 
   // DECISION
   // Only written banks take mn_entry. A line that stays resident is written
@@ -271,7 +278,9 @@ module bslc_sctl_dec_decide_mnt #(
         end else if (mn_step_scope && (mn_drops || mn_step_dirty)) begin
           mn_we = mn_step_vec;
           if (mn_clean) begin
-            mn_entry[TE_W*mn_bank+:TE_W] = mn_step_ent & ~mn_dirty_bit;
+            for (b = 0; b < BANKS; b = b + 1) begin
+              mn_entry[TE_W*b+:TE_W] = mn_step_ent & ~mn_dirty_bit;
+            end
           end
           if (!mn_inval && mn_step_dirty) begin
             mn_q1_valid = 1'b1;

@@ -420,6 +420,9 @@ module bslc_sctl_mnt #(
   end
 
   // LOCK COMPARE AND ROW PROBE
+  // Each bank is compared with its own row, so no select runs past the banks
+  // when BANKS is not a power of two.
+  integer bk;
   reg [BANKS-1:0] lock_loc_c;
   reg [LOCKS-1:0] lock_in_row_c;
   reg [BANKS-1:0] lock_loc_q;
@@ -429,8 +432,11 @@ module bslc_sctl_mnt #(
   always @* begin
     lock_loc_c = NO_BANKS;
     for (i = 0; i < LOCKS; i = i + 1) begin
-      if (lock_valid_q[i] && (cmp_rows_s6[ROW_W*lock_bank_q[i]+:ROW_W] == lock_row_q[i])) begin
-        lock_loc_c[lock_bank_q[i]] = 1'b1;
+      for (bk = 0; bk < BANKS; bk = bk + 1) begin
+        if (lock_valid_q[i] && (lock_bank_q[i] == bk[BANK_W-1:0]) &&
+            (cmp_rows_s6[ROW_W*bk+:ROW_W] == lock_row_q[i])) begin
+          lock_loc_c[bk] = 1'b1;
+        end
       end
       lock_in_row_c[i] = lock_valid_q[i] && (lock_row_q[i] == probe_row);
     end
