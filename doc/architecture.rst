@@ -918,8 +918,9 @@ commits themselves are in the table of the decoupled decision above.
   ``P`` for the length of a walk. The debt stops at two rows while paused,
   so the catch-up after a walk takes no more slots ahead of demand than an
   ordinary overdue row. ``reloc_paused`` rises from a flop once no capture
-  is in flight and every tracker is free. The maintenance engine is not
-  built, so the input is tied low in this build.
+  is in flight and every tracker is free. The maintenance engine of the
+  slice drives the pause, and its clean locks hold a row from its capture
+  through the row probe, as in the skewed build.
 
 A row costs one capture and at most 24 destination passes in the tag
 pipeline, and a dropped capture one slot more. Relocation adds no data ops
@@ -1009,6 +1010,35 @@ passes is in ``bslc_sctl_decide_mnt``, beside the demand decision.
   compares each with both range ends at S7, beside the tag compare. Its
   result only feeds the write enables registered for S8.
 
+In the decoupled build ``bslc_sctl_dec`` has the same engine, sized for 24
+banks with a 5-bit bank in the op's ``AUX`` field, and the decisions are in
+``bslc_sctl_dec_decide_mnt`` beside the decoupled decision. We kept the
+rules of the skewed build and changed only what the arrays need:
+
+* A row pass reads row ``r`` of all 24 banks, both skews at the same row,
+  and compares 24 entries. An entry step names one of the 24 banks.
+* An invalidation writes an invalid entry and leaves the reverse pointer of
+  its data entry as it is. The entry is reclaimed when it is next drawn,
+  because the owner check then fails, so a whole-cache invalidate followed
+  by misses keeps forward and reverse pointers mutual inverses (LE-5).
+* The victim read of a clean or clean-invalidate reads the entry's data
+  entry (its forward pointer). It takes the data-entry hold of a writeback
+  tracker until the read has issued, as the victim read of an eviction
+  does, so a clean-invalidate's entry is never drawn under its read.
+* An entry whose data entry an MSHR is about to evict (the held-entry
+  vector) counts as locked for every maintenance pass, which retries it
+  after the evict pass. The walk and the pass therefore never both find the
+  line dirty.
+* Clean locks keep their location out of every victim and destination pool,
+  as MSHR locks do, and a hit on a clean-locked line goes ahead, as in the
+  skewed build. A clean's data entry stops being held once its victim read
+  has issued, so an evict pass that draws it and finds the clean-locked line
+  as its owner goes again until the clean's B. A failed clean therefore
+  always finds its line in place (LE-6).
+* Maintenance steps that can write back hold a writeback tracker and two
+  data-op credits from S0, and the decoupled commit returns the unused ones,
+  as for an evict pass.
+
 The slice unit test ``slice_mnt`` (``make test``) runs every operation and
 scope at ``ROWS`` 32, ranges of 1,024 and 1,025 groups with the walk each
 takes, cleans with failed writebacks and with uncorrectable data, the
@@ -1018,6 +1048,10 @@ to the test's reference of every line. A whole-slice clean of
 512 dirty lines took about 3,000 cycles unloaded and about 6,600 with a read
 request offered in every cycle. With the share counter removed from a copy
 of the design, the clean under 70% load did not complete in 200,000 cycles.
+
+The unit test reads the 16 skewed tag banks and runs only the skewed control.
+The decoupled decisions are tested through the top-level maintenance tests
+on the decoupled build (the ``_dec`` lines of the test list).
 
 Key controller and registers
 ----------------------------

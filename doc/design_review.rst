@@ -194,8 +194,7 @@ Limits, errors and mode changes
        checks the reverse pointer.
      - Top-level ``dec_le5`` (decoupled build): a whole-cache invalidate
        under read traffic, then misses over the whole cache, then the
-       residency and bijection walks. Exists, and fails until maintenance is
-       built (listed as a known issue).
+       residency and bijection walks. Passes.
    * - LE-6
      - A clean's B returns SLVERR. The line stays marked clean, and its good
        data is dropped at the next eviction.
@@ -203,15 +202,16 @@ Limits, errors and mode changes
      - The line is marked dirty again if it is still resident. The tracker
        keeps its line lock until a redirty pass has set the dirty bit, and
        the clean holds a location lock, so the line is still resident and
-       no request sees it clean in between.
+       no request sees it clean in between. In the decoupled build an evict pass
+       whose owner is clean-locked also waits for the clean's B.
      - Unit ``slice_mnt`` and ``slice_mnt_s2``: cleans by array and by
        address walk with a third and a half of their writebacks answered
        SLVERR. Every failed line must be resident and dirty, every other one
        clean with memory current, and each failure reported once.
        Top-level ``mnt_wb_err``: SLVERR on the writeback of a clean, then the
        line found resident and dirty, ``WB_ERROR`` and ``WB_ERR`` set, and a
-       clean-invalidate with a failed writeback that poisons its line. All
-       exist.
+       clean-invalidate with a failed writeback that poisons its line, also
+       on the decoupled build (``mnt_wb_err_dec``). All exist.
    * - LE-7
      - Decoupled build. A row can hold 24 lines in motion, but the swap
        buffer has 16 entries.

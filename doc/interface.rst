@@ -1371,6 +1371,24 @@ Under any load an array walk of a slice therefore ends within
 for writeback trackers, for the 8 cleans and for locked entries, and the
 operation completes once the last writeback has its B.
 
+Decoupled build
+~~~~~~~~~~~~~~~
+
+Maintenance acts the same in both builds. These points differ:
+
+* An array walk reads row ``r`` of all 24 tag banks, the twelve ways of each
+  skew, in one step per row, so the bound above holds with the same
+  ``ROWS``.
+* An invalidated entry keeps the reverse pointer of its data entry. That
+  pointer no longer names a valid tag entry that points back, so it is
+  stale, and the data entry is reclaimed when it is next drawn. Forward and
+  reverse pointers stay mutual inverses over valid entries, also after a
+  whole-cache invalidate followed by misses (design review LE-5).
+* A line whose data entry has been drawn by a miss that has not yet evicted
+  it counts as locked, and the walk retries it.
+* From the step that marks a line clean until its B, the line is not evicted
+  through its data entry either. A miss that draws that entry waits.
+
 Protocol model findings
 -----------------------
 
