@@ -125,5 +125,6 @@ measurement or formal proof has been run yet.
 
 Every known issue, missed target and feature not yet built is listed, a line
 and a reason each, in `dv/known_issues.list`. The main one is that the
-maintenance engine runs only in the skewed build. In the decoupled build the
-decision does not take the maintenance passes yet.
+decoupled relocation engine stops counting its debt while an array walk of
+maintenance pauses it, so a whole-cache or partition operation inside a
+transition leaves that build's pointer behind.
