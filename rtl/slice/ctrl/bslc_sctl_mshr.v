@@ -161,7 +161,8 @@ module bslc_sctl_mshr #(
       if (mshr_pass_take) begin
         mshr_evict_req_q[mshr_pass_idx] <= 1'b0;
       end
-      if ((mshr_pass_again || mshr_evict_redraw) && mshr_evict_pend_q[mshr_pass_idx_s8]) begin
+      if ((mshr_pass_again || mshr_evict_redraw) && mshr_evict_pend_q[mshr_pass_idx_s8] &&
+          !mshr_evict_done) begin
         mshr_evict_req_q[mshr_pass_idx_s8] <= 1'b1;
       end
       if (mshr_evict_done) begin
