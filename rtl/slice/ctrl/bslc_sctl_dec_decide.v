@@ -407,6 +407,7 @@ module bslc_sctl_dec_decide #(
   wire [FPTR_W-1:0] lk_trk_fptr = dent_field(trk_dent_pad[DENT_W*lk_trk+:DENT_W]);
   wire [FPTR_W-1:0] lk_motion_fptr = dent_field(trk_dent_pad[DENT_W*lk_trk_line_holder+:DENT_W]);
   wire [FPTR_W-1:0] lk_fill_fptr = lk_fill_inv ? lk_draw_fptr : lk_pick_fptr;
+  wire [FPTR_W-1:0] lk_evict_dent = lk_rp_double ? lk_draw_fptr : lk_op_dent;
   wire [TE_W-1:0] lk_dirty_bit = {{(TE_W - 1) {1'b0}}, 1'b1} << BSLC_TE_DIRTY_BIT;
   wire [4:0] lk_own_bank = lk_aux[SCTL_AUX_SKEW_BIT] ?
       (5'd12 + {1'b0, lk_aux[SCTL_AUX_WAY_LSB+:4]}) : {1'b0, lk_aux[SCTL_AUX_WAY_LSB+:4]};
@@ -477,49 +478,54 @@ module bslc_sctl_dec_decide #(
 
     if (lk_evict) begin
       // EVICT PASS
-      if (lk_rp_double) begin
-        // The entry stays with its unknown owner. The MSHR takes a new draw
-        // and sends a pass for it, or the pass goes again when no entry is
-        // ready. An own tag lost to a tag error is not written back, and the
-        // fill then lands in an entry without an owner.
-        if (draw_valid_s7) begin
+      // After an uncorrectable pointer the entry stays with its unknown owner
+      // and the own tag takes a new draw. An entry handed out in order has no
+      // owner, so the pass then commits at once at the new entry. A random one
+      // gets a pass of its own, and without a ready entry the pass goes again.
+      // An own tag lost to a tag error is not written back, and the fill then
+      // lands in an entry without an owner.
+      if (lk_rp_double && !draw_valid_s7) begin
+        lk_pass_wait = 1'b1;
+      end else begin
+        if (lk_rp_double) begin
           lk_op_we        = lk_own_ok ? lk_own_vec : {BANKS{1'b0}};
           lk_draw_use     = 1'b1;
           lk_evict_redraw = 1'b1;
         end else begin
-          lk_pass_wait = 1'b1;
+          lk_op_we = lk_owner_vec;
+          if (lk_owner_dirty) begin
+            lk_q1_valid = 1'b1;
+            lk_q1 = make_q(
+              1'b1,
+              SCTL_DOP_VICTIM_RD,
+              lk_op_dent,
+              6'd0,
+              lk_pick_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W],
+              1'b1,
+              lk_pick_ent[BSLC_TE_PART_LSB+:BSLC_PART_W],
+              Q_LOCK
+            );
+          end
         end
-      end else begin
-        lk_evict_done = 1'b1;
-        lk_op_we      = lk_owner_vec;
-        lk_rp_we      = 1'b1;
-        lk_rp_waddr   = lk_op_dent;
-        lk_rp_wdata   = make_rptr(lk_own_bank, lk_own_row);
-        if (lk_owner_dirty) begin
-          lk_q1_valid = 1'b1;
-          lk_q1 = make_q(
-            1'b1,
-            SCTL_DOP_VICTIM_RD,
-            lk_op_dent,
-            6'd0,
-            lk_pick_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W],
-            1'b1,
-            lk_pick_ent[BSLC_TE_PART_LSB+:BSLC_PART_W],
-            Q_LOCK
-          );
-        end
-        lk_q2_valid = 1'b1;
-        if (!lk_write) begin
-          lk_q2 =
-              make_q(1'b0, SCTL_DOP_RD_HIT, lk_op_dent, lk_ref, lk_tag, 1'b0, lk_part, Q_READ_FILL);
-        end else if (!lk_wfull) begin
-          lk_q2 = make_q(1'b0, SCTL_DOP_MSHR_LOAD, lk_op_dent, lk_ref, lk_tag, 1'b0, lk_part,
-                         Q_MERGE_FILL);
-        end else begin
-          // A full-line write has nothing to fetch, so its MSHR is freed
-          // here and the line hits behind the queued write.
-          lk_pass_release = 1'b1;
-          lk_q2 = make_q(1'b1, SCTL_DOP_WR_FULL, lk_op_dent, 6'd0, lk_tag, 1'b0, lk_part, Q_PLAIN);
+        if (!lk_rp_double || draw_seq_s7) begin
+          lk_evict_done = 1'b1;
+          lk_rp_we      = 1'b1;
+          lk_rp_waddr   = lk_evict_dent;
+          lk_rp_wdata   = make_rptr(lk_own_bank, lk_own_row);
+          lk_q2_valid   = 1'b1;
+          if (!lk_write) begin
+            lk_q2 = make_q(1'b0, SCTL_DOP_RD_HIT, lk_evict_dent, lk_ref, lk_tag, 1'b0, lk_part,
+                           Q_READ_FILL);
+          end else if (!lk_wfull) begin
+            lk_q2 = make_q(1'b0, SCTL_DOP_MSHR_LOAD, lk_evict_dent, lk_ref, lk_tag, 1'b0, lk_part,
+                           Q_MERGE_FILL);
+          end else begin
+            // A full-line write has nothing to fetch, so its MSHR is freed
+            // here and the line hits behind the queued write.
+            lk_pass_release = 1'b1;
+            lk_q2 =
+                make_q(1'b1, SCTL_DOP_WR_FULL, lk_evict_dent, 6'd0, lk_tag, 1'b0, lk_part, Q_PLAIN);
+          end
         end
       end
     end else if (lk_inval) begin
