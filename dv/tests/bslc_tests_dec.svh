@@ -401,7 +401,8 @@ task automatic t_dec_rptr_ecc();
   if (!info[0] || info[1] || info[3:2] != ECC_ARRAY_RPTR || info[5:4] != 0)
     fail($sformatf("reverse pointer single: ECC_INFO %08x, expected valid, correctable, array 2, slice 0",
                    info));
-  if (w.found && loc[13:0] != 14'(w.dent))
+  if (info[6]) fail($sformatf("reverse pointer single: ECC_INFO %08x with LINE_VALID", info));
+  if (w.found && loc != 32'(w.dent))
     fail($sformatf("reverse pointer single: ECC_LOC %08x, the miss took entry %0d", loc, w.dent));
   if (w.found && own.exists(w.dent) && resident(own[w.dent].la))
     fail($sformatf("reverse pointer single: owner %09x of entry %0d still resident",
@@ -457,7 +458,8 @@ task automatic t_dec_rptr_ecc();
   if (!info[0] || !info[1] || info[3:2] != ECC_ARRAY_RPTR || info[5:4] != 1)
     fail($sformatf("reverse pointer double: ECC_INFO %08x, expected valid, uncorrectable, array 2, slice 1",
                    info));
-  if (kept.exists(int'(loc[13:0])) || !own.exists(int'(loc[13:0])))
+  if (info[6]) fail($sformatf("reverse pointer double: ECC_INFO %08x with LINE_VALID", info));
+  if (loc[31:14] != 0 || kept.exists(int'(loc[13:0])) || !own.exists(int'(loc[13:0])))
     fail($sformatf("reverse pointer double: ECC_LOC %08x names no entry with a double flip", loc));
   apb_rd(REG_LOSS, loss);
   if (loss != 0) fail($sformatf("reverse pointer double: LOSS %08x, expected 0", loss));
@@ -467,14 +469,17 @@ task automatic t_dec_rptr_ecc();
            misses, uncorr, info, loc);
   clear_ecc_log();
 
-  // a transition moves every line, and each move rewrites its pointer
+  // A transition moves every line, and each move rewrites its pointer
+  // without reading it. The accesses that drive it allocate nothing, so no
+  // pointer is read and nothing may be logged.
   rk_setup(1);
   rk_start({$urandom, $urandom, $urandom, $urandom});
   rk_finish(1);
   wait_idle();
   dec_ecc_read(corr, uncorr, info, loc);
-  $display("dec_rptr_ecc: after the transition ECC_CORR %0d ECC_UNCORR %0d ECC_INFO %08x", corr,
-           uncorr, info);
+  if (corr != 0 || uncorr != 0 || info[0])
+    fail($sformatf("after the transition ECC_CORR %0d ECC_UNCORR %0d ECC_INFO %08x, expected nothing logged",
+                   corr, uncorr, info));
   residency_walk();
   if (walk_unread != 0)
     fail($sformatf("after the transition %0d valid lines still have a reverse pointer with the planted double flip",
