@@ -481,7 +481,8 @@ another RAM.
        MSHR's own location. A full-line write frees its MSHR here.
    * - Evict pass, uncorrectable pointer
      - The own tag takes a new draw ``D'`` and the MSHR sends a pass for it.
-       Without a ready entry the pass goes again.
+       An entry handed out in order has no owner, so the pass then commits
+       at ``D'`` at once. Without a ready entry the pass goes again.
    * - Row capture
      - Trackers take the valid current-key entries, and ``P`` steps. An
        abandoned capture changes nothing.
