@@ -431,7 +431,7 @@ it read at I1 and decoded by I3. As in the skewed build the decision runs on
 the stored bits, and the 24 SECDED decoders feed only the repair write and
 the replay flag.
 
-These run side by side at S7, and none of them waits for another (BU-8):
+These are computed side by side at S7 (BU-8):
 
 * 24 raw compares of valid, tag and epoch, and the hit entry with its
   forward pointer through a one-hot AND-OR;
@@ -477,8 +477,8 @@ another RAM.
        queued ahead of the fill ops. The reverse pointer is rewritten.
    * - Evict pass
      - The owner is invalidated and a dirty owner's read of ``D`` is queued
-       ahead of the released fetch or full-line write. ``RPA[D]`` names the
-       MSHR's own location. A full-line write frees its MSHR here.
+       ahead of the released fetch or full-line write. The reverse pointer of
+       ``D`` names the MSHR's own location. A full-line write frees its MSHR here.
    * - Evict pass, uncorrectable pointer
      - The own tag takes a new draw ``D'`` and the MSHR sends a pass for it.
        An entry handed out in order has no owner, so the pass then commits
