@@ -184,7 +184,8 @@ Limits, errors and mode changes
        be set from the ports, so every data entry is kept owned while rows
        are captured under misses, and at least 8 misses must draw an entry
        whose owner's row was captured while the miss was open. The residency
-       and bijection walks follow. Exists.
+       and bijection walks follow. Unit ``sctl_dec_reloc`` drops captures
+       behind owed evict passes and reissues them. Both exist.
    * - LE-5
      - Decoupled build. After a whole-cache invalidate overlapping traffic, a
        sequential free pointer hands out an entry that a new line already
@@ -210,7 +211,9 @@ Limits, errors and mode changes
      - The decoupled build writes in place and has 24 relocation trackers.
      - Top-level ``dec_le7`` (decoupled build): every data entry owned, so
        captured rows hold more than 16 lines, with partial writes and reads
-       of lines in motion and walks inside transitions. Exists.
+       of lines in motion and walks inside transitions. Unit
+       ``sctl_dec_reloc`` covers writes in motion and the release at the
+       move. Both exist.
    * - LE-8
      - The reset key (zero) indexes the cache until the first transition
        ends.
