@@ -203,8 +203,8 @@ module bslc_sctl_dec_lookup #(
     end
   end
 
-  // The random bit decides a tie, and an empty skew never wins one because
-  // the other skew then has more.
+  // The random bit decides a tie. A tie of two empty skews picks nothing,
+  // because the fill then takes the victim path.
   wire lk_skew1 = (lk_count1 > lk_count0) || ((lk_count1 == lk_count0) && prng_bits[8]);
   wire [BANKS-1:0] lk_fill_vec_c = lk_skew1 ? {lk_way1_vec, {WAYS{1'b0}}} :
       {{WAYS{1'b0}}, lk_way0_vec};
