@@ -167,6 +167,7 @@ module tb_sctl_mshr_dec;
   int            errors = 0;
   int            evicts = 0;
   int            redraws = 0;
+  int            seq_redraws = 0;
   int            agains = 0;
   int            invals = 0;
   int            loc_checks = 0;
@@ -287,6 +288,12 @@ module tb_sctl_mshr_dec;
           mshr_evict_redraw = 1'b1;
           mshr_redraw_dent  = free_dent();
           redraws++;
+          // A sequential new entry has no owner, so the pass also commits.
+          if ($urandom_range(2, 0) == 0) begin
+            mshr_evict_done = 1'b1;
+            if (m_q[p].op[53]) mshr_pass_release = 1'b1;
+            seq_redraws++;
+          end
         end else begin
           mshr_evict_done = 1'b1;
           if (roll < 6) begin
@@ -369,7 +376,7 @@ module tb_sctl_mshr_dec;
       end
       if (mshr_evict_redraw) begin
         m_q[p].dent = mshr_redraw_dent;
-        m_q[p].evict_req = 1'b1;
+        m_q[p].evict_req = !mshr_evict_done;
       end
       if (mshr_evict_done) begin
         m_q[p].evict_pend = 1'b0;
@@ -410,9 +417,11 @@ module tb_sctl_mshr_dec;
       @(negedge clk);
       step();
     end
-    $display("evict passes %0d (again %0d, redraw %0d), invalidate passes %0d, lock checks %0d",
-             evicts, agains, redraws, invals, loc_checks);
-    if (evicts == 0 || redraws == 0 || agains == 0 || invals == 0) fail("a case was never reached");
+    $display(
+        "evict passes %0d (again %0d, redraw %0d, %0d of them sequential), invalidate passes %0d, lock checks %0d",
+        evicts, agains, redraws, seq_redraws, invals, loc_checks);
+    if (evicts == 0 || redraws == 0 || seq_redraws == 0 || agains == 0 || invals == 0)
+      fail("a case was never reached");
     if (!$value$plusargs("name=%s", test_name)) test_name = "sctl_mshr_dec";
     if (errors == 0) $display("TEST PASSED %s", test_name);
     $finish;
