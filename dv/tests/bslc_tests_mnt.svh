@@ -1016,6 +1016,41 @@ task automatic t_weights();
   finish_test("weights");
 endtask
 
+// EPOCH_DONE THROUGH THE INTERRUPT, MASKED, ENABLED AND CLEARED
+task automatic t_irq_epoch();
+  apb_strict = 1;
+  start_block();
+  rk_setup(2);
+  mon_clear();
+  rk_start({$urandom, $urandom, $urandom, $urandom});
+  rk_finish();
+  wait_cycles(4);
+  irq_check_source("EPOCH_DONE", IRQ_EPOCH_DONE, 32'h1 << IRQ_EPOCH_DONE);
+
+  // with the cause enabled, irq rises in the cycle after the transition flag falls
+  reg_wr(REG_IRQ_ENABLE, 32'h1 << IRQ_EPOCH_DONE);
+  mon_clear();
+  rk_start({$urandom, $urandom, $urandom, $urandom});
+  rk_finish();
+  wait_cycles(4);
+  begin
+    longint unsigned ended;
+    longint unsigned rise;
+    ended = trans_first(mon_base, 1);
+    if (ended != 0) ended = trans_first(ended, 0);
+    rise = irq_first(mon_base, 1);
+    if (ended == 0 || rise == 0) fail("EPOCH_DONE enabled: no end of transition or no irq seen");
+    else if (rise != ended + 1)
+      fail($sformatf("EPOCH_DONE enabled: the transition ended in cycle %0d and irq rose in cycle %0d",
+                     ended, rise));
+  end
+  reg_wr(REG_IRQ_STATUS, 32'h1 << IRQ_EPOCH_DONE);
+  reg_wr(REG_IRQ_ENABLE, 32'h0);
+  reg_wr(REG_CTRL, 32'h0);
+  apb_strict = 0;
+  finish_test("irq_epoch");
+endtask
+
 // DISPATCH
 task automatic run_test_mnt(string name, output bit found);
   found = 1;
@@ -1031,6 +1066,7 @@ task automatic run_test_mnt(string name, output bit found);
     "mnt_progress": t_mnt_progress();
     "caps": t_caps();
     "weights": t_weights();
+    "irq_epoch": t_irq_epoch();
     default: found = 0;
   endcase
 endtask
