@@ -868,7 +868,6 @@ task automatic t_ecc();
   int s;
   bit found;
   start_block();
-  check_occupancy = 0;   // an uncorrectable tag error may leave them off by one
   apb_wr(REG_IRQ_ENABLE, 32'h7F);
   dn_log_en = 1;
 

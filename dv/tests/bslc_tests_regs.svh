@@ -1037,7 +1037,6 @@ task automatic t_regs_ecc_log();
   int tag_bits [7] = '{0, 5, 31, 33, 37, 39, 45};
   apb_strict = 1;
   start_block();
-  check_occupancy = 0;   // an uncorrectable tag error may leave them off by one
 
   // counts step once per error, the capture keeps the first
   ecc_clear_all();
@@ -1375,7 +1374,6 @@ task automatic t_regs_loss();
   bit [31:0] v;
   apb_strict = 1;
   start_block();
-  check_occupancy = 0;   // an uncorrectable tag error may leave them off by one
   fresh_line(2, 1, hit_line, w);
 
   // an uncorrectable tag raises the flag of its slice and ECC_UNCORR

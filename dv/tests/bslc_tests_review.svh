@@ -729,7 +729,6 @@ task automatic t_loss_tag();
   int e;
   bit [31:0] v;
   start_block();
-  check_occupancy = 0;   // an uncorrectable tag error may leave them off by one
   apb_wr(REG_IRQ_ENABLE, 32'h7F);
   s = 3;
   e = (keys_taken.size() - 1) % 2;
