@@ -1253,7 +1253,12 @@ line is in scope.
   at most once between the start and the completion. The slice keeps
   counting its demand accesses during the walk, and afterwards it relocates
   the rows it owes ahead of demand, as for any overdue row, so the pointer
-  rate of `Transitions`_ holds again once it has caught up. A row
+  rate of `Transitions`_ holds again once it has caught up. Each row takes
+  one capture and one destination pass per captured line, and a capture
+  starts at least 20 cycles after the pointer last stepped and takes 8 cycles
+  to commit. Until the slice has caught up, relocation therefore takes at
+  most 17 of any 28 consecutive tag-pipeline slots ahead of demand, apart
+  from destination passes that found no candidate and go again. A row
   stopped for its capture when the walk begins stays stopped until the walk
   ends, and a demand miss whose every candidate lies in that row waits as
   long.
@@ -1282,9 +1287,9 @@ requests for it wait, and it is never chosen as a victim or moved.
        ``MNT_STATUS.WB_ERROR`` and ``IRQ_STATUS.WB_ERR`` are set.
    * - Clean, uncorrectable data
      - No write is sent. The line stays dirty and keeps its uncorrectable
-       words.
-       ``MNT_STATUS.WB_ERROR`` is set and the data error is logged as
-       uncorrectable.
+       words. ``MNT_STATUS.WB_ERROR`` is set and the data error is logged as
+       uncorrectable, so ``IRQ_STATUS.ECC_UNCORR`` is set and
+       ``IRQ_STATUS.WB_ERR`` is not.
    * - Clean-invalidate, B with SLVERR or DECERR, or uncorrectable data
      - As for a dirty victim (see `Errors`_). The line enters the
        poisoned-line table. ``MNT_STATUS.WB_ERROR`` is set as well.
@@ -1298,7 +1303,9 @@ writeback it caused has its B, including any line marked dirty again. In the
 cycle after the last report ``BUSY`` falls and ``DONE`` and
 ``IRQ_STATUS.MNT_DONE`` are set. An empty range (``lo > hi``) completes
 within 8 cycles of the write. A start while ``BUSY`` is set, or with ``OP``
-0 or ``SCOPE`` 3, is refused as ``MNT_CTRL`` states.
+0 or ``SCOPE`` 3, is refused as ``MNT_CTRL`` states. A start written before
+``STATUS.INIT_DONE`` is accepted, and the slices begin their walks when
+initialization has ended.
 
 Requests that arrive during an operation are served as usual. Their order
 against the step on their line is free (see `Ordering`_). A line installed
@@ -1323,10 +1330,14 @@ under any demand load.
   which takes at most the pipeline allowance ``Pp`` of `Completion bound`_.
 * A slice keeps at most 8 cleans in flight. A further clean waits until one
   of them has its B.
+* A locked line or entry is stepped again until its holder lets go, which
+  takes at most the longest lock hold ``T_L`` of `Completion bound`_. An
+  array walk stays on the row of a locked entry until then, so each locked
+  entry adds at most ``T_L + 16 + Pp`` cycles.
 
 Under any load an array walk of a slice therefore ends within
 ``ROWS (16 + Pp) + 16 E`` cycles, with ``E`` the entry steps, plus the waits
-for writeback trackers, for the 8 cleans and for locked entries, and the
+for writeback trackers, for the 8 cleans and for locked entries. The
 operation completes once the last writeback has its B.
 
 Protocol model findings
