@@ -2227,9 +2227,16 @@ allowance ``Pp = 16`` cycles and the port queues given above.
        admission makes (retry slot, MSHR, tracker, data-op entries) is
        released within ``T_S``, and the data-op queue, the smallest pool,
        then admits at least 16 ops. The slots that maintenance (one in 16)
-       and relocation take ahead of demand are within ``Pp``.
+       and relocation at its usual rate take ahead of demand are within
+       ``Pp``.
      - ``ceil((16 + 3 W) / 16)(T_S + 2 Pp)``
      - 1,200,304 (``W`` 1), 29,407,448 (``W`` 255)
+   * - ``T_C``
+     - Relocation catch-up after an array walk. Until the slice has caught
+       up, relocation takes at most 17 of any 28 tag-pipeline slots ahead of
+       demand, for at most ``ROWS`` owed rows.
+     - ``17 ROWS``
+     - 17,408
    * - ``T_E``
      - Egress. The reorder buffer holds at most 128 lines of at most 64
        narrow beats, the R output takes turns with at most 33 pass-through
@@ -2245,12 +2252,12 @@ allowance ``Pp = 16`` cycles and the port queues given above.
      - 32
    * - ``T_req``
      - Bound for one request.
-     - ``G (T_X + T_S + T_E)``
-     - 58,154,240 (``W`` 1), 960,782,848 (``W`` 255)
+     - ``G (T_X + T_S + T_C + T_E)``
+     - 58,711,296 (``W`` 1), 961,339,904 (``W`` 255)
 
-An accepted read or write therefore completes within 58,154,240 counted
-cycles at full size with equal weights (about 182 ms at 320 MHz), and within
-960,782,848 with a weight of 255. Smaller parameters give a smaller figure
+An accepted read or write therefore completes within 58,711,296 counted
+cycles at full size with equal weights (about 183 ms at 320 MHz), and within
+961,339,904 with a weight of 255. Smaller parameters give a smaller figure
 from the same formulas.
 
 Bound of one request
@@ -2270,7 +2277,8 @@ counts that it actually meets replace the worst cases.
   are those in force.
 
 With ``L = 100`` and equal weights, a request alone on its lines and at its
-port (``g = 1``, ``n = n_open = 1``) completes within 90,778 counted cycles.
+port (``g = 1``, ``n = n_open = 1``) completes within 108,186 counted cycles
+at full size.
 
 Watchdog
 ~~~~~~~~

@@ -714,7 +714,7 @@ module bslc_tb #(
     tw = (WBTS + 17 + 288) * q1 + l;
     tl = (tr > tw ? tr : tw) + 64 + tr;
     ts = (32 + 28) * (tl + 16);
-    return 32 * ((16 + 3 * 255 + 15) / 16 * (ts + 32) + ts + 128 * 64 + 33 * 256 + 256);
+    return 32 * ((16 + 3 * 255 + 15) / 16 * (ts + 32) + ts + 17 * ROWS + 128 * 64 + 33 * 256 + 256);
   endfunction
 
   // BLOCK CONTROL

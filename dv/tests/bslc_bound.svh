@@ -52,6 +52,7 @@ function automatic longint unsigned bound_figure(int g, int n, int n_open, int w
   longint unsigned t_s_open;
   longint unsigned t_x;
   longint unsigned t_e;
+  longint unsigned t_c;
   longint unsigned rounds;
   t_r = longint'(MSHRS + 33) * (BOUND_Q + 1) + longint'(l);
   t_w = longint'(WBTS + 17 + 288) * (BOUND_Q + 1) + longint'(l);
@@ -61,7 +62,8 @@ function automatic longint unsigned bound_figure(int g, int n, int n_open, int w
   rounds = (16 + 3 * longint'(w) + 15) / 16;
   t_x = rounds * (t_s_open + 2 * BOUND_PP);
   t_e = 128 * 64 + 33 * 256 + 256;
-  return longint'(g) * (t_x + t_s + t_e);
+  t_c = 17 * longint'(ROWS);
+  return longint'(g) * (t_x + t_s + t_c + t_e);
 endfunction
 
 // the figure of the specification at full generality for these parameters
