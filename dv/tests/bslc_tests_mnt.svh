@@ -673,6 +673,7 @@ task automatic t_mnt_wb_err();
     ecc_read(e);
     ecc_expect_counts("clean of an uncorrectable word", e, 0, 1);
     ecc_expect_capture("clean of an uncorrectable word", e, 1, 1, 0, data_loc(wz, 1), 1, z, 0);
+    reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_ECC_UNCORR, "clean of an uncorrectable word");
     expect_resp(rd(1, 8'h15, pa_of(z), 1), SLVERR);
     wait_idle();
     expect_resp(wr(1, 8'h15, pa_of(z), 1), OKAY);
@@ -761,6 +762,18 @@ task automatic t_mnt_busy();
   wait_cycles(4);
   if (irq) fail("irq high after MNT_DONE was cleared");
   reg_wr(REG_IRQ_ENABLE, 32'h0);
+
+  // a start before initialization is accepted, and the walks begin once it ends
+  model_reset();
+  reset_block(600);
+  mnt_before.delete();
+  mnt_touch_from = next_serial;
+  r = mnt_req(MNT_CLEAN_INV, MNT_ALL);
+  mnt_start(r, none);
+  reg_rd(REG_MNT_STATUS, v);
+  if (v != MNT_BUSY) fail($sformatf("MNT_STATUS %08x after a start before initialization", v));
+  wait_init();
+  mnt_wait(r, 20000);
   apb_strict = 0;
   finish_test("mnt_busy");
 endtask
@@ -769,15 +782,18 @@ endtask
 // Four ports keep 16 reads each on resident lines of slice 0 during a
 // transition while a whole-cache clean-invalidate runs. The specification
 // gives the engine one tag-pipeline slot in 16 while it has work. An array
-// walk needs ROWS row steps and one step per dirty or locked entry in scope,
-// and the last writeback then needs at most T_W for its B. Only the hammered
-// lines can be locked, by their refills.
+// walk needs ROWS row steps and one step per dirty entry in scope, each
+// locked entry adds at most T_L + 16 + Pp, and the last writeback then needs
+// at most T_W for its B. Only the hammered lines can be locked, by their
+// refills. T_R, T_W and T_L are taken with L = 1,000.
 task automatic t_mnt_progress();
   la_t lines[$];
   la_t hot[$];
   mnt_req_t r;
   longint unsigned bound;
   longint unsigned t_w;
+  longint unsigned t_r;
+  longint unsigned t_l;
   int dirty_max;
   int ptr_at_start;
   int ptr_at_done;
@@ -797,8 +813,10 @@ task automatic t_mnt_progress();
   mnt_snapshot();
   dirty_max = 0;
   for (int s = 0; s < SLICES; s++) if (mnt_dirty_in(s) > dirty_max) dirty_max = mnt_dirty_in(s);
+  t_r = (MSHRS + 33) * 17 + 1000;
   t_w = (WBTS + 17 + 288) * 17 + 1000;
-  bound = 16 * longint'(ROWS + dirty_max + hot.size()) + t_w;
+  t_l = (t_w > t_r ? t_w : t_r) + 64 + t_r;
+  bound = 16 * longint'(ROWS + dirty_max) + longint'(hot.size()) * (t_l + 16 + 16) + t_w;
 
   for (int p = 0; p < PORTS; p++) begin
     max_rd_out[p] = 16;
