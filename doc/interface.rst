@@ -1295,7 +1295,12 @@ line is in scope.
   at most once between the start and the completion. The slice keeps
   counting its demand accesses during the walk, and afterwards it relocates
   the rows it owes ahead of demand, as for any overdue row, so the pointer
-  rate of `Transitions`_ holds again once it has caught up. A row
+  rate of `Transitions`_ holds again once it has caught up. Each row takes
+  one capture and one destination pass per captured line, and a capture
+  starts at least 20 cycles after the pointer last stepped and takes 8 cycles
+  to commit. Until the slice has caught up, relocation therefore takes at
+  most 17 of any 28 consecutive tag-pipeline slots ahead of demand, apart
+  from destination passes that found no candidate and go again. A row
   stopped for its capture when the walk begins stays stopped until the walk
   ends, and a demand miss whose every candidate lies in that row waits as
   long.
@@ -1324,9 +1329,9 @@ requests for it wait, and it is never chosen as a victim or moved.
        ``MNT_STATUS.WB_ERROR`` and ``IRQ_STATUS.WB_ERR`` are set.
    * - Clean, uncorrectable data
      - No write is sent. The line stays dirty and keeps its uncorrectable
-       words.
-       ``MNT_STATUS.WB_ERROR`` is set and the data error is logged as
-       uncorrectable.
+       words. ``MNT_STATUS.WB_ERROR`` is set and the data error is logged as
+       uncorrectable, so ``IRQ_STATUS.ECC_UNCORR`` is set and
+       ``IRQ_STATUS.WB_ERR`` is not.
    * - Clean-invalidate, B with SLVERR or DECERR, or uncorrectable data
      - As for a dirty victim (see `Errors`_). The line enters the
        poisoned-line table. ``MNT_STATUS.WB_ERROR`` is set as well.
@@ -1340,7 +1345,9 @@ writeback it caused has its B, including any line marked dirty again. In the
 cycle after the last report ``BUSY`` falls and ``DONE`` and
 ``IRQ_STATUS.MNT_DONE`` are set. An empty range (``lo > hi``) completes
 within 8 cycles of the write. A start while ``BUSY`` is set, or with ``OP``
-0 or ``SCOPE`` 3, is refused as ``MNT_CTRL`` states.
+0 or ``SCOPE`` 3, is refused as ``MNT_CTRL`` states. A start written before
+``STATUS.INIT_DONE`` is accepted, and the slices begin their walks when
+initialization has ended.
 
 Requests that arrive during an operation are served as usual. Their order
 against the step on their line is free (see `Ordering`_). A line installed
@@ -1365,10 +1372,14 @@ under any demand load.
   which takes at most the pipeline allowance ``Pp`` of `Completion bound`_.
 * A slice keeps at most 8 cleans in flight. A further clean waits until one
   of them has its B.
+* A locked line or entry is stepped again until its holder lets go, which
+  takes at most the longest lock hold ``T_L`` of `Completion bound`_. An
+  array walk stays on the row of a locked entry until then, so each locked
+  entry adds at most ``T_L + 16 + Pp`` cycles.
 
 Under any load an array walk of a slice therefore ends within
 ``ROWS (16 + Pp) + 16 E`` cycles, with ``E`` the entry steps, plus the waits
-for writeback trackers, for the 8 cleans and for locked entries, and the
+for writeback trackers, for the 8 cleans and for locked entries. The
 operation completes once the last writeback has its B.
 
 Decoupled build
@@ -2309,9 +2320,16 @@ allowance ``Pp = 16`` cycles and the port queues given above.
        admission makes (retry slot, MSHR, tracker, data-op entries) is
        released within ``T_S``, and the data-op queue, the smallest pool,
        then admits at least 16 ops. The slots that maintenance (one in 16)
-       and relocation take ahead of demand are within ``Pp``.
+       and relocation at its usual rate take ahead of demand are within
+       ``Pp``.
      - ``ceil((16 + 3 W) / 16)(T_S + 2 Pp)``
      - 1,200,304 (``W`` 1), 29,407,448 (``W`` 255)
+   * - ``T_C``
+     - Relocation catch-up after an array walk. Until the slice has caught
+       up, relocation takes at most 17 of any 28 tag-pipeline slots ahead of
+       demand, for at most ``ROWS`` owed rows.
+     - ``17 ROWS``
+     - 17,408
    * - ``T_E``
      - Egress. The reorder buffer holds at most 128 lines of at most 64
        narrow beats, the R output takes turns with at most 33 pass-through
@@ -2327,12 +2345,12 @@ allowance ``Pp = 16`` cycles and the port queues given above.
      - 32
    * - ``T_req``
      - Bound for one request.
-     - ``G (T_X + T_S + T_E)``
-     - 58,154,240 (``W`` 1), 960,782,848 (``W`` 255)
+     - ``G (T_X + T_S + T_C + T_E)``
+     - 58,711,296 (``W`` 1), 961,339,904 (``W`` 255)
 
-An accepted read or write therefore completes within 58,154,240 counted
-cycles at full size with equal weights (about 182 ms at 320 MHz), and within
-960,782,848 with a weight of 255. Smaller parameters give a smaller figure
+An accepted read or write therefore completes within 58,711,296 counted
+cycles at full size with equal weights (about 183 ms at 320 MHz), and within
+961,339,904 with a weight of 255. Smaller parameters give a smaller figure
 from the same formulas.
 
 Bound of one request
@@ -2352,7 +2370,8 @@ counts that it actually meets replace the worst cases.
   are those in force.
 
 With ``L = 100`` and equal weights, a request alone on its lines and at its
-port (``g = 1``, ``n = n_open = 1``) completes within 90,778 counted cycles.
+port (``g = 1``, ``n = n_open = 1``) completes within 108,186 counted cycles
+at full size.
 
 Watchdog
 ~~~~~~~~
