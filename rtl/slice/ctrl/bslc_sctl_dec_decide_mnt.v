@@ -12,7 +12,7 @@ module bslc_sctl_dec_decide_mnt #(
     /* verilator lint_off UNUSEDSIGNAL */
     input [       103:0] lk_op_s7,
     /* verilator lint_on UNUSEDSIGNAL */
-    input [    24*53-1:0] lk_ent,
+    input [   24*53-1:0] lk_ent,
     input                lk_hit,
     input [        23:0] lk_hit_vec,
     input [        52:0] lk_hit_ent,
@@ -75,18 +75,18 @@ module bslc_sctl_dec_decide_mnt #(
   integer b;
 
   // OP FIELDS
-  wire [      1:0] mn_src = lk_op_s7[SCTL_OP_SRC_LSB+:2];
-  wire [      2:0] mn_sub = lk_op_s7[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W];
-  wire [     31:0] mn_tag = lk_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
+  wire [1:0] mn_src = lk_op_s7[SCTL_OP_SRC_LSB+:2];
+  wire [2:0] mn_sub = lk_op_s7[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W];
+  wire [31:0] mn_tag = lk_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
   wire [ROW_W-1:0] mn_row = lk_op_s7[SCTL_OP_ROW_LSB+:ROW_W];
-  wire [      4:0] mn_bank = lk_op_s7[SCTL_OP_AUX_LSB+:SCTL_DEC_BANK_W];
-  wire             mn_pass = (mn_src == SCTL_SRC_PASS);
-  wire             mn_redirty = mn_pass && (mn_sub == SCTL_PASS_REDIRTY);
+  wire [4:0] mn_bank = lk_op_s7[SCTL_OP_AUX_LSB+:SCTL_DEC_BANK_W];
+  wire mn_pass = (mn_src == SCTL_SRC_PASS);
+  wire mn_redirty = mn_pass && (mn_sub == SCTL_PASS_REDIRTY);
   wire             mn_mnt = mn_pass && ((mn_sub == SCTL_PASS_MNT_LINE) ||
       (mn_sub == SCTL_PASS_MNT_ROW) || (mn_sub == SCTL_PASS_MNT_ENTRY));
-  wire             mn_clean = (cur_op == SCTL_MNT_CLEAN);
-  wire             mn_inval = (cur_op == SCTL_MNT_INVAL);
-  wire             mn_drops = !mn_clean;  // the op removes lines
+  wire mn_clean = (cur_op == SCTL_MNT_CLEAN);
+  wire mn_inval = (cur_op == SCTL_MNT_INVAL);
+  wire mn_drops = !mn_clean;  // the op removes lines
 
   wire [TE_W-1:0] mn_dirty_bit = {{(TE_W - 1) {1'b0}}, 1'b1} << BSLC_TE_DIRTY_BIT;
 
@@ -119,8 +119,7 @@ module bslc_sctl_dec_decide_mnt #(
       mn_line = line_of(lk_ent[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W]);
       case (cur_scope)
         SCTL_MNT_PART:
-        mn_in_scope[b] = mn_valid[b] &&
-            (lk_ent[TE_W*b+BSLC_TE_PART_LSB+:BSLC_PART_W] == cur_part);
+        mn_in_scope[b] = mn_valid[b] && (lk_ent[TE_W*b+BSLC_TE_PART_LSB+:BSLC_PART_W] == cur_part);
         SCTL_MNT_ALL: mn_in_scope[b] = mn_valid[b];
         default: mn_in_scope[b] = mn_valid[b] && (mn_line >= cur_lo) && (mn_line <= cur_hi);
       endcase
@@ -241,8 +240,12 @@ module bslc_sctl_dec_decide_mnt #(
           end
           if (lk_hit && !mn_inval && lk_hit_ent[BSLC_TE_DIRTY_BIT]) begin
             mn_q1_valid = 1'b1;
-            mn_q1 = make_wb(lk_hit_ent[BSLC_TE_FPTR_LSB+:FPTR_W], mn_tag,
-                            lk_hit_ent[BSLC_TE_PART_LSB+:BSLC_PART_W], mn_clean);
+            mn_q1 = make_wb(
+              lk_hit_ent[BSLC_TE_FPTR_LSB+:FPTR_W],
+              mn_tag,
+              lk_hit_ent[BSLC_TE_PART_LSB+:BSLC_PART_W],
+              mn_clean
+            );
             mn_lock = mn_clean;
           end
         end
@@ -284,9 +287,12 @@ module bslc_sctl_dec_decide_mnt #(
           end
           if (!mn_inval && mn_step_dirty) begin
             mn_q1_valid = 1'b1;
-            mn_q1 = make_wb(mn_step_ent[BSLC_TE_FPTR_LSB+:FPTR_W],
-                            mn_step_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W],
-                            mn_step_ent[BSLC_TE_PART_LSB+:BSLC_PART_W], mn_clean);
+            mn_q1 = make_wb(
+              mn_step_ent[BSLC_TE_FPTR_LSB+:FPTR_W],
+              mn_step_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W],
+              mn_step_ent[BSLC_TE_PART_LSB+:BSLC_PART_W],
+              mn_clean
+            );
             mn_lock = mn_clean;
           end
         end
