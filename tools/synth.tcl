@@ -85,6 +85,6 @@ write_netlist [file join $out_dir $top.v]
 report_results > [file join $out_dir results.txt]
 report_cell_usage > [file join $out_dir cells.txt]
 report_estimate -path_count 4 > [file join $out_dir estimate.txt]
-report_checks -path_count 40 -format end > [file join $out_dir timing_ends.txt]
+report_checks -path_count 400 -format end > [file join $out_dir timing_ends.txt]
 report_checks -path_count 10 > [file join $out_dir timing.txt]
 report_results
