@@ -66,6 +66,7 @@ module bslc_sctl_retry #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [DEPTH-1:0] RETRY_ONE = {{(DEPTH - 1) {1'b0}}, 1'b1};
+  localparam SEL_W = 48 + 5 + 1 + 1 + 5 + 2;  // request, write slot, full, holder
 
   // ENTRY STATE
   reg [DEPTH-1:0] retry_valid_q;
@@ -118,19 +119,23 @@ module bslc_sctl_retry #(
   // lock of the same generation, but an older entry whose replay has just
   // failed waits again, so that case is also tested on current state. This
   // keeps a younger replay of the line from issuing ahead of the older one.
-  // The head that S0 takes in this cycle is no candidate for the next one.
+  // Two picks run side by side, with and without the current head, because
+  // whether S0 takes the head is known late in the cycle.
   reg  [      4:0] head_slot_q;
-  wire [DEPTH-1:0] retry_taken = retry_sel_take ? (RETRY_ONE << head_slot_q) : {DEPTH{1'b0}};
   wire [DEPTH-1:0] retry_ready = retry_ready_q & retry_valid_q & ~retry_inflight_q &
-      ~retry_entry_held & ~retry_taken;
-  reg  [DEPTH-1:0] retry_oldest;
-  reg  [      4:0] retry_sel_slot_c;
+      ~retry_entry_held;
+  wire [DEPTH-1:0] retry_ready_rest = retry_ready & ~(RETRY_ONE << head_slot_q);
+  reg  [      4:0] retry_first_c;
+  reg  [      4:0] retry_rest_c;
   always @* begin
-    retry_sel_slot_c = 5'd0;
+    retry_first_c = 5'd0;
+    retry_rest_c  = 5'd0;
     for (i = 0; i < DEPTH; i = i + 1) begin
-      retry_oldest[i] = retry_ready[i] && !(|(retry_ready & retry_older_q[i]));
-      if (retry_oldest[i]) begin
-        retry_sel_slot_c = i[4:0];
+      if (retry_ready[i] && !(|(retry_ready & retry_older_q[i]))) begin
+        retry_first_c = i[4:0];
+      end
+      if (retry_ready_rest[i] && !(|(retry_ready_rest & retry_older_q[i]))) begin
+        retry_rest_c = i[4:0];
       end
     end
   end
@@ -139,6 +144,25 @@ module bslc_sctl_retry #(
   // The oldest ready entry is registered with its request, so that S0 and the
   // IDF behind it start from flops. An older entry of the same line whose
   // replay failed in the meantime blocks the head for a cycle, as above.
+  wire [     4:0] head_first = retry_first_c;
+  wire [     4:0] head_rest = retry_rest_c;
+  wire [SEL_W-1:0] head_first_fields = {
+    retry_req_q[head_first],
+    retry_wslot_q[head_first],
+    retry_wfull_q[head_first],
+    retry_hold_kind_q[head_first] == SCTL_HOLD_ENTRY,
+    retry_hold_idx_q[head_first][4:0],
+    retry_hold_gen_q[head_first]
+  };
+  wire [SEL_W-1:0] head_rest_fields = {
+    retry_req_q[head_rest],
+    retry_wslot_q[head_rest],
+    retry_wfull_q[head_rest],
+    retry_hold_kind_q[head_rest] == SCTL_HOLD_ENTRY,
+    retry_hold_idx_q[head_rest][4:0],
+    retry_hold_gen_q[head_rest]
+  };
+
   reg        head_valid_q;
   reg [47:0] head_req_q;
   reg [ 4:0] head_wslot_q;
@@ -150,19 +174,16 @@ module bslc_sctl_retry #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
+      head_slot_q  <= 5'd0;
     end else begin
-      head_valid_q <= |retry_ready;
+      head_valid_q <= retry_sel_take ? |retry_ready_rest : |retry_ready;
+      head_slot_q  <= retry_sel_take ? head_rest : head_first;
     end
   end
 
   always @(posedge clk) begin
-    head_slot_q       <= retry_sel_slot_c;
-    head_req_q        <= retry_req_q[retry_sel_slot_c];
-    head_wslot_q      <= retry_wslot_q[retry_sel_slot_c];
-    head_wfull_q      <= retry_wfull_q[retry_sel_slot_c];
-    head_on_entry_q   <= (retry_hold_kind_q[retry_sel_slot_c] == SCTL_HOLD_ENTRY);
-    head_holder_q     <= retry_hold_idx_q[retry_sel_slot_c][4:0];
-    head_holder_gen_q <= retry_hold_gen_q[retry_sel_slot_c];
+    {head_req_q, head_wslot_q, head_wfull_q, head_on_entry_q, head_holder_q, head_holder_gen_q} <=
+        retry_sel_take ? head_rest_fields : head_first_fields;
   end
 
   wire head_blocked = head_on_entry_q && retry_valid_q[head_holder_q] &&
