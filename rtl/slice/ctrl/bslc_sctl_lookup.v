@@ -147,6 +147,7 @@ module bslc_sctl_lookup #(
   // taken, so every candidate is drawn alike to within 1/256. The rank for
   // every pool size comes from the registered byte while the tags are read,
   // so the draw only selects it by the count.
+  reg [4:0] lk_pool_count;
   reg [4:0] lk_rank;
   reg [3:0] lk_vic_way_c;
   reg [15:0] lk_vic_vec_c;
@@ -163,33 +164,20 @@ module bslc_sctl_lookup #(
     end
   end
 
-  // Every bank's rank is counted on its own, as an adder tree over the pool
-  // bits below it, because a running count ripples through all 16 banks.
-  function [2:0] count_quad;
-    input [3:0] bits;
-    begin
-      count_quad = ({2'd0, bits[0]} + {2'd0, bits[1]}) + ({2'd0, bits[2]} + {2'd0, bits[3]});
-    end
-  endfunction
-
-  function [4:0] count_bits;
-    input [15:0] bits;
-    begin
-      count_bits = ({2'd0, count_quad(bits[3:0])} + {2'd0, count_quad(bits[7:4])}) +
-          ({2'd0, count_quad(bits[11:8])} + {2'd0, count_quad(bits[15:12])});
-    end
-  endfunction
-
-  wire [4:0] lk_pool_count = count_bits(lk_pool);
   wire [4:0] lk_pick = lk_pick_table[5*lk_pool_count+:5];
   always @* begin
+    lk_pool_count = 5'd0;
+    for (b = 0; b < 16; b = b + 1) begin
+      lk_pool_count = lk_pool_count + {4'd0, lk_pool[b]};
+    end
+    lk_rank      = 5'd0;
     lk_vic_way_c = 4'd0;
     for (b = 0; b < 16; b = b + 1) begin
-      lk_rank = count_bits(lk_pool & ((16'd1 << b) - 16'd1));
       lk_vic_vec_c[b] = lk_pool[b] && (lk_rank == lk_pick);
       if (lk_vic_vec_c[b]) begin
         lk_vic_way_c = b[3:0];
       end
+      lk_rank = lk_rank + {4'd0, lk_pool[b]};
     end
   end
 
