@@ -164,7 +164,9 @@ module bslc_sctl_lookup #(
     end
   end
 
-  wire [4:0] lk_pick = lk_pick_table[5*lk_pool_count+:5];
+  // A pool of 16 is the only count with bit 4 set, so the read stays in the table.
+  wire [4:0] lk_pick = lk_pool_count[4] ? lk_pick_table[5*16+:5] :
+      lk_pick_table[5*lk_pool_count[3:0]+:5];
   always @* begin
     lk_pool_count = 5'd0;
     for (b = 0; b < 16; b = b + 1) begin
