@@ -105,14 +105,14 @@ target is missed.
 | Relocation cost at one row per 64 accesses, against rekeying off | at most 3 points of 128 bytes/cycle | 1.93 points (125.3 against 127.8 bytes/cycle) | `make perf` (`perf_reloc`) |
 | Tag pipeline, slice-control read hits | one op per cycle | 0.899 ops/cycle, every lost cycle a RAW wait (461 of 4,447) | `make test` (`sctl_perf`) |
 | Data pipeline, read hits | one op per cycle | 0.998 ops/cycle | `make test` (`sdat_perf_s1`) |
-| Synthesis of the whole design, slow corner, 3.125 ns | met | 1,321,028 cells (288,251 registers); met by 14 ps under the layout estimate, -230 ps by ideal-clock path reports (worst from the IDF valid flags through the S0 replay take into the replay head), measured before the replay head's side-by-side pick | `make synth` |
+| Synthesis of the whole design, slow corner, 3.125 ns | met | 1,316,462 cells (288,251 registers); met by 15 ps under the layout estimate, -78 ps by ideal-clock path reports (worst from the S8 replay flag into a slice's occupancy counters, then the victim draw into the S8 commit record), 39 endpoints below zero | `make synth` |
 | Synthesis of one slice at 128 KiB, slow corner, 3.125 ns | met | 278,950 cells (60,517 registers); met by 71 ps under the layout estimate, -51 ps by ideal-clock path reports (worst from the MSHR location locks through the victim draw into the S8 commit record), 29 endpoints below zero | `make synth-slice` |
 | Layout of one slice at 128 KiB, both corners | no router violation, setup and hold met | not met: 3 router violations at one tag RAM macro pin (a short to VSS and two spacing faults on M4), so the final extraction and the per-corner report stop; after global route +472 ps setup and +9 ps hold, worst over both corners | `make pnr` |
 | Protocol models | no error, no deadlock | no error; 636,402 and 481,758 states | `make model` |
 
-The synthesis and layout figures were measured on the RTL of this revision,
-except where a row says otherwise, and before a bound was put on the read of
-the victim-rank table, which changes no value the draw can reach. Both
+The synthesis and layout figures were measured on the RTL of this revision.
+The slice runs were made before a bound was put on the read of the
+victim-rank table, which changes no value the draw can reach. Both
 synthesis runs miss the clock by their ideal-clock path reports, and the
 layout does not finish clean, as the known issues list. No equivalence
 check, gate-level simulation, coverage measurement or formal proof has been
