@@ -60,6 +60,10 @@ foreach line [split [read $list_channel] "\n"] {
     foreach folder [split [string trimright $folders +] +] {
       read_rtl -include $folder
     }
+  } elseif {[regexp {^\+define\+(.+)$} $line -> names]} {
+    foreach name [split [string trimright $names +] +] {
+      read_rtl -define $name
+    }
   } else {
     lappend sources $line
   }
