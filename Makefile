@@ -17,7 +17,7 @@ BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
 .PHONY: all lint test elab perf verilator idf-vectors idf-check regmap regmap-check clean synth \
-  synth-slice pnr
+  synth-slice synth-decoupled pnr
 
 all: lint test elab
 
@@ -114,6 +114,13 @@ synth: tools-check
 	$(SYNTH_CMD) $(TOP) $(SYNTH_DIR)/$(TOP) BUILD=$(BUILD_PARAM_skewed) \
 	  > $(SYNTH_DIR)/$(TOP).log 2>&1 || { tail -n 40 $(SYNTH_DIR)/$(TOP).log; exit 1; }
 	@cat $(SYNTH_DIR)/$(TOP)/results.txt
+
+synth-decoupled: tools-check
+	mkdir -p $(SYNTH_DIR)
+	FILE_LIST=rtl/bslc_decoupled.f $(SYNTH_CMD) $(TOP) $(SYNTH_DIR)/$(TOP)_decoupled \
+	  BUILD=$(BUILD_PARAM_decoupled) \
+	  > $(SYNTH_DIR)/$(TOP)_decoupled.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/$(TOP)_decoupled.log; exit 1; }
+	@cat $(SYNTH_DIR)/$(TOP)_decoupled/results.txt
 
 synth-slice: tools-check
 	mkdir -p $(SYNTH_DIR)
