@@ -591,12 +591,14 @@ module bslc_sctl_decide #(
       end else if (lk_move) begin
         lk_bank_entry[TE_W*b+:TE_W] =
             make_entry(1'b1, trk_dirty[lk_trk], lk_epoch_s7[b], lk_part, lk_tag);
+      end else if (lk_capture) begin
+        // A capture carries tag 0, so it can match line 0 and must not take
+        // the hit path.
+        lk_bank_entry[TE_W*b+:TE_W] = lk_ent[TE_W*b+:TE_W];
       end else if (lk_hit) begin
         lk_bank_entry[TE_W*b+:TE_W] = lk_ent[TE_W*b+:TE_W] | lk_dirty_bit;
-      end else if (!lk_capture) begin
-        lk_bank_entry[TE_W*b+:TE_W] = make_entry(1'b1, lk_write, lk_epoch_s7[b], lk_part, lk_tag);
       end else begin
-        lk_bank_entry[TE_W*b+:TE_W] = lk_ent[TE_W*b+:TE_W];
+        lk_bank_entry[TE_W*b+:TE_W] = make_entry(1'b1, lk_write, lk_epoch_s7[b], lk_part, lk_tag);
       end
     end
   end
