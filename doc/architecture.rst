@@ -916,9 +916,9 @@ commits themselves are in the table of the decoupled decision above.
   already issued runs to its commit or its drop, and its trackers finish
   their moves. No capture starts while the pause is seen, and once none is
   in flight the stop falls too, so demand fills are not kept out of row
-  ``P`` for the length of a walk. The debt stops at two rows while paused,
-  so the catch-up after a walk takes no more slots ahead of demand than an
-  ordinary overdue row. ``reloc_paused`` rises from a flop once no capture
+  ``P`` for the length of a walk. The debt keeps counting while paused, as
+  in the skewed build, and the rows owed are caught up after the walk ahead
+  of demand. ``reloc_paused`` rises from a flop once no capture
   is in flight and every tracker is free. The maintenance engine of the
   slice drives the pause, and its clean locks hold a row from its capture
   through the row probe, as in the skewed build.

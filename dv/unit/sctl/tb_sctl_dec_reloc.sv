@@ -250,7 +250,7 @@ module tb_sctl_dec_reloc_harness #(
   int pauses = 0;
   int pauses_mid_row = 0;
   int paused_cycles = 0;
-  int pause_capped = 0;
+  int pause_owed = 0;  // accesses that took the debt past two rows under a pause
   int line_matches = 0;
   int loc_matches = 0;
   int stop_hits = 0;
@@ -513,7 +513,7 @@ module tb_sctl_dec_reloc_harness #(
 
       // ACCESS DEBT
       // One row per RELOC_PERIOD demand accesses (0 acts as 1), never more
-      // than ROWS rows owed at once, and no more than two while paused.
+      // than ROWS rows owed at once, also while paused.
       if (!kc_trans_active) begin
         model_debt   = 0;
         model_access = 0;
@@ -523,8 +523,8 @@ module tb_sctl_dec_reloc_harness #(
           model_access++;
           if (model_access >= ((cfg_reloc_period == 0) ? 1 : int'(cfg_reloc_period))) begin
             model_access = 0;
-            if (pause_seen && model_debt >= 2) pause_capped++;
-            else if (model_debt != ROWS) model_debt++;
+            if (model_debt != ROWS) model_debt++;
+            if (pause_seen && model_debt > 2) pause_owed++;
           end
         end
         if (step) begin
@@ -693,7 +693,7 @@ module tb_sctl_dec_reloc_harness #(
           idle_left--;
         end else if (!capture_in_flight && !any_busy()) begin
           fill_rows($urandom_range(90, 40));
-          // Long periods keep the debt small, so a capped debt under a pause shows.
+          // Short periods let the debt grow under a pause, long ones keep it small.
           long_period = $urandom_range(1);
           cfg_reloc_period <= long_period ? 16'($urandom_range(24, 8)) : 16'($urandom_range(4));
           demand_percent = $urandom_range(100, 30);
@@ -846,8 +846,8 @@ module tb_sctl_dec_reloc_harness #(
     $display("held entries not captured %0d", held_not_captured);
     $display("capture retries %0d, failed passes %0d, writes in motion %0d, overdue cycles %0d",
              retries, move_fails, motion_writes, overdue_cycles);
-    $display("pauses %0d (mid-row %0d, paused cycles %0d, rows not owed %0d)", pauses,
-             pauses_mid_row, paused_cycles, pause_capped);
+    $display("pauses %0d (mid-row %0d, paused cycles %0d, accesses owing past two rows %0d)", pauses,
+             pauses_mid_row, paused_cycles, pause_owed);
     $display("line matches %0d, location matches %0d, stops %0d", line_matches, loc_matches,
              stop_hits);
     if (transitions != rounds)
@@ -873,7 +873,7 @@ module tb_sctl_dec_reloc_harness #(
     if (overdue_cycles == 0) fail("relocation was never overdue");
     if (pauses_mid_row == 0 || paused_cycles == 0)
       fail("no pause was raised in the middle of a row");
-    if (pause_capped == 0) fail("the debt never reached its limit under a pause");
+    if (pause_owed == 0) fail("the debt never passed two rows under a pause");
     if (line_matches == 0 || loc_matches == 0 || stop_hits == 0)
       fail("a lock compare never matched");
     if (errors == 0) $display("TEST PASSED %s", NAME);

@@ -87,7 +87,6 @@ module bslc_sctl_dec_reloc #(
   localparam [SCTL_PTR_W-1:0] LAST_PTR = ROWS;
   localparam WAIT_W = 5;
   localparam [WAIT_W-1:0] WAIT_DONE = SCTL_RELOC_WAIT;
-  localparam [SCTL_PTR_W-1:0] PAUSE_DEBT = 2;
 
   integer t;
 
@@ -109,12 +108,10 @@ module bslc_sctl_dec_reloc #(
   wire reloc_step = cap_commit_s8 && !cap_abandon_s8 && !cap_retry_s8;
   wire reloc_drop = cap_commit_s8 && cap_abandon_s8 && !cap_retry_s8;
 
-  // While maintenance holds relocation the debt stops at two rows, as in the
-  // skewed engine, so the catch-up after a walk takes no more slots ahead of
-  // demand than an ordinary overdue row.
+  // The debt keeps counting while maintenance holds relocation, so the rate
+  // in accesses holds and the rows owed are caught up after the walk.
   reg reloc_pause_q;
-  wire reloc_debt_full = (reloc_debt_q == LAST_PTR) ||
-      (reloc_pause_q && (reloc_debt_q >= PAUSE_DEBT));
+  wire reloc_debt_full = (reloc_debt_q == LAST_PTR);
 
   wire [SCTL_PTR_W-1:0] reloc_debt_next = !kc_trans_active ? {SCTL_PTR_W{1'b0}} :
       reloc_debt_q + {{(SCTL_PTR_W - 1) {1'b0}}, reloc_period_end && !reloc_debt_full} -
