@@ -67,6 +67,26 @@ module bslc_sctl_retry #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam TRK_W = $clog2(TRACKERS);
+  localparam TRK_SLOTS = 1 << TRK_W;
+
+  // TRACKER VIEW
+  // The tracker tables are padded to a power of two, so that a holder index
+  // never selects past their end (24 trackers in the decoupled build).
+  wire [  TRK_SLOTS-1:0] retry_trk_busy;
+  wire [  TRK_SLOTS-1:0] retry_trk_line;
+  wire [2*TRK_SLOTS-1:0] retry_trk_gen;
+
+  generate
+    if (TRK_SLOTS > TRACKERS) begin : g_trk_pad
+      assign retry_trk_busy = {{(TRK_SLOTS - TRACKERS) {1'b0}}, trk_busy};
+      assign retry_trk_line = {{(TRK_SLOTS - TRACKERS) {1'b0}}, trk_line_lock};
+      assign retry_trk_gen  = {{(2 * (TRK_SLOTS - TRACKERS)) {1'b0}}, trk_gen};
+    end else begin : g_trk_full
+      assign retry_trk_busy = trk_busy;
+      assign retry_trk_line = trk_line_lock;
+      assign retry_trk_gen  = trk_gen;
+    end
+  endgenerate
   localparam [DEPTH-1:0] RETRY_ONE = {{(DEPTH - 1) {1'b0}}, 1'b1};
   localparam SEL_W = 48 + 5 + 1 + 1 + 5 + 2;  // request, write slot, full, holder
 
@@ -105,11 +125,11 @@ module bslc_sctl_retry #(
             (wbt_gen[2*retry_hold_idx_q[i][5:0]+:2] == retry_hold_gen_q[i]);
         SCTL_HOLD_ENTRY: retry_held[i] = retry_entry_held[i];
         SCTL_HOLD_TRK_LINE:
-        retry_held[i] = trk_line_lock[retry_hold_idx_q[i][TRK_W-1:0]] &&
-            (trk_gen[2*retry_hold_idx_q[i][TRK_W-1:0]+:2] == retry_hold_gen_q[i]);
+        retry_held[i] = retry_trk_line[retry_hold_idx_q[i][TRK_W-1:0]] &&
+            (retry_trk_gen[2*retry_hold_idx_q[i][TRK_W-1:0]+:2] == retry_hold_gen_q[i]);
         SCTL_HOLD_TRK_FREE:
-        retry_held[i] = trk_busy[retry_hold_idx_q[i][TRK_W-1:0]] &&
-            (trk_gen[2*retry_hold_idx_q[i][TRK_W-1:0]+:2] == retry_hold_gen_q[i]);
+        retry_held[i] = retry_trk_busy[retry_hold_idx_q[i][TRK_W-1:0]] &&
+            (retry_trk_gen[2*retry_hold_idx_q[i][TRK_W-1:0]+:2] == retry_hold_gen_q[i]);
         SCTL_HOLD_ROW: retry_held[i] = kc_trans_active && (reloc_ptr == retry_hold_idx_q[i]);
         default: retry_held[i] = 1'b0;
       endcase
