@@ -1242,6 +1242,14 @@ function automatic int detect_distance(int port);
   return int'(irq_first(mon_base, 1)) - irq_latency - int'(mon_ar[port][0]);
 endfunction
 
+// two lines of one slice whose lookups read no common entry under the current key
+function automatic bit rows_apart(la_t x, la_t y);
+  for (int b = 0; b < loop_banks; b++)
+    if (idf_row(slot_key[0], tag_of(x), b, ROWS) == idf_row(slot_key[0], tag_of(y), b, ROWS))
+      return 0;
+  return 1;
+endfunction
+
 task automatic t_regs_ecc_same();
   la_t lines[4];
   where_t where[4];
@@ -1294,9 +1302,10 @@ task automatic t_regs_ecc_same();
   reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_ECC_CORR, "tag errors in four slices");
 
   // one slice, a tag error and a data error in one cycle: the distance from AR
-  // to each detection is measured alone first
+  // to each detection is measured alone first. The two lines share no row, or
+  // the lookup of a reads the flipped entry of b and replays.
   fresh_line(1, 1, a, wa);
-  fresh_line(1, 1, b, wb);
+  do fresh_line(1, 1, b, wb); while (!rows_apart(a, b));
   ecc_clear_all();
   reg_wr(REG_IRQ_ENABLE, 32'h1 << IRQ_ECC_UNCORR);
   flip_data(a, wa, 0, data_mask(1, 20, 21));
