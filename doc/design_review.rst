@@ -316,8 +316,11 @@ Budgets
        pick.
      - note
      - None needed. They run in parallel.
-     - Synthesis timing report of the decoupled build, ``make synth`` with
-       the top's ``BUILD`` parameter at 1, run outside CI. Planned.
+     - Synthesis timing report of the decoupled build, ``make
+       synth-decoupled``, run outside CI. The draw and the compares do not
+       run in parallel closely enough: the ideal-clock reports show -375 ps
+       from the S7 op through the victim-pool count and rank select into the
+       S8 tag-entry record, a listed timing miss.
 
 Protocol model counterexamples
 ------------------------------

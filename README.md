@@ -44,8 +44,10 @@ one interrupt reports errors.
   set to 1 and has no swap buffer.
 - Rekeying under live traffic. A new key from the key port starts a
   transition, and each slice moves its lines row by row to their new-key
-  rows, one row per `RELOC_PERIOD` demand accesses, through 16 relocation
-  trackers and a 16-line swap buffer that merges writes to lines in motion.
+  rows, one row per `RELOC_PERIOD` demand accesses. The skewed build moves
+  them through 16 relocation trackers and a 16-line swap buffer that merges
+  writes to lines in motion. The decoupled build moves only the tags, through
+  24 trackers, and writes to a line in motion land in its data entry.
 - A nine-stage tag pipeline with SECDED-protected tags, per-bank RAW checks,
   line and location locks held by 64 MSHRs, 64 writeback trackers and the
   relocation trackers, and a 32-entry retry structure that replays only
@@ -83,7 +85,7 @@ make lint test elab
 | `make perf` | the performance measurements in `dv/perf.list` |
 | `make model` | the Murphi protocol models in `model/` (needs the `rumur` package, outside CI) |
 | `make verilator` | the top-level tests in Verilator, both tops (outside CI, slow to build) |
-| `make synth`, `make synth-slice`, `make pnr` | synthesis of the whole design or of one 128 KiB slice, and its layout (outside CI) |
+| `make synth`, `make synth-decoupled`, `make synth-slice`, `make pnr` | synthesis of the whole design in either build or of one 128 KiB slice, and its layout (outside CI) |
 
 The tools behind these targets, their versions, and which tool runs each step
 are listed in `tools/README.rst`.
@@ -100,39 +102,48 @@ are listed in `tools/README.rst`.
 ## Measured results
 
 The simulator figures come from the testbench against its memory model with a
-100-cycle read latency. The whole list of `make test` last passed at 136
-tests. The two retry generation tests added since pass, as do the port and
-slice-control unit tests and the top-level tests that the later timing
-changes touch, which were run on them. The performance tests fail when a
-target is missed.
+100-cycle read latency. They were printed by the whole `make test` list of
+this revision (198 tests, of which every one passed but the same-slice ECC
+case, whose test was then corrected), except the two runs that only `make
+perf` holds. The performance tests fail when a target is missed.
 
-| Figure | Target | Measured | Make target |
+| Figure | Target | Skewed | Decoupled | Make target |
+|---|---|---|---|---|
+| Unloaded read hit, AR handshake to first R beat | at most 24 cycles | 23 cycles | 23 cycles | `make perf` (`lat_rd_hit`, `lat_rd_hit_dec`) |
+| Read-hit bandwidth, four ports with 16 single-line reads outstanding, half-cache working set | at least 115.2 bytes/cycle (90% of 128) | 127.7 bytes/cycle | 127.9 bytes/cycle | `make perf` (`perf_rd_hit`, `perf_rd_hit_dec`) |
+| Streaming misses with dirty writebacks, least busy downstream R channel, rekeying off | at least 85% | 92.2% | 91.1% | `make perf` (`perf_stream`, `perf_stream_dec`) |
+| The same with a 140-cycle write latency (reported only) | none | 91.7% | 80.9% | `make perf` (`perf_stream_wlat140`, `perf_stream_wlat140_dec`) |
+| The same with rekeying on (reported only) | none | 77.8% | 93.9% | `make perf` (`perf_stream_rekey`, `perf_stream_rekey_dec`) |
+| Relocation cost at one row per 64 accesses, against rekeying off | at most 3 points of 128 bytes/cycle | 1.50 points | -0.01 points | `make perf` (`perf_reloc`, `perf_reloc_dec`) |
+| Tag pipeline, slice-control read hits | one op per cycle | 0.899 ops/cycle, every lost cycle a RAW wait (461 of 4,447) | not measured | `make test` (`sctl_perf`) |
+| Data pipeline, read hits | one op per cycle | 0.998 ops/cycle | shared unit | `make test` (`sdat_perf_s1`) |
+| Protocol models | no error, no deadlock | no error; 636,402 and 481,758 states | the evict pass and data-entry locks have no model | `make model` |
+
+The streaming figures of the two builds at write latency 140 were run in
+`make perf` and the others in `make test`. The skewed figure with rekeying on
+was run in `make test` before it moved to `make perf`.
+
+Synthesis and layout run outside CI, at the slow corner and 3.125 ns.
+
+| Run | Target | Result | Make target |
 |---|---|---|---|
-| Unloaded read hit, AR handshake to first R beat | at most 24 cycles | 23 cycles | `make perf` (`lat_rd_hit`) |
-| Read-hit bandwidth, four ports with 16 single-line reads outstanding, half-cache working set | at least 115.2 bytes/cycle (90% of 128) | 127.6 bytes/cycle | `make perf` (`perf_rd_hit`) |
-| Streaming misses with dirty writebacks, least busy downstream R channel, rekeying off | at least 85% | 88.7% | `make perf` (`perf_stream`) |
-| The same with a 140-cycle write latency (reported only) | none | 92.2% | `make perf` (`perf_stream_wlat140`) |
-| The same with rekeying on (reported only) | none | 80.0% | `make perf` (`perf_stream_rekey`) |
-| Relocation cost at one row per 64 accesses, against rekeying off | at most 3 points of 128 bytes/cycle | 1.93 points (125.3 against 127.8 bytes/cycle) | `make perf` (`perf_reloc`) |
-| Tag pipeline, slice-control read hits | one op per cycle | 0.899 ops/cycle, every lost cycle a RAW wait (461 of 4,447) | `make test` (`sctl_perf`) |
-| Data pipeline, read hits | one op per cycle | 0.998 ops/cycle | `make test` (`sdat_perf_s1`) |
-| Synthesis of the whole design, slow corner, 3.125 ns | met | 1,316,462 cells (288,251 registers); met by 15 ps under the layout estimate, -78 ps by ideal-clock path reports (worst from the S8 replay flag into a slice's occupancy counters, then the victim draw into the S8 commit record), 39 endpoints below zero | `make synth` |
-| Synthesis of one slice at 128 KiB, slow corner, 3.125 ns | met | 278,950 cells (60,517 registers); met by 71 ps under the layout estimate, -51 ps by ideal-clock path reports (worst from the MSHR location locks through the victim draw into the S8 commit record), 29 endpoints below zero | `make synth-slice` |
-| Layout of one slice at 128 KiB, both corners | no router violation, setup and hold met | not met: 3 router violations at one tag RAM macro pin (a short to VSS and two spacing faults on M4), so the final extraction and the per-corner report stop; after global route +472 ps setup and +9 ps hold, worst over both corners | `make pnr` |
-| Protocol models | no error, no deadlock | no error; 636,402 and 481,758 states | `make model` |
+| Whole design, skewed build | met | 1,316,462 cells (288,251 registers); met by 15 ps under the layout estimate, -78 ps by ideal-clock path reports with 39 endpoints below zero, worst from the S8 replay flag into a slice's occupancy counters, then the victim draw into the S8 commit record | `make synth` |
+| Whole design, decoupled build | met | 1,433,921 cells (267,186 registers); met by 74 ps under the layout estimate, -375 ps by ideal-clock path reports with more than 400 endpoints below zero, worst from the S7 op through the victim-pool count and rank select into the S8 tag-entry record | `make synth-decoupled` |
+| One skewed slice at 128 KiB | met | 278,950 cells (60,517 registers); met by 71 ps under the layout estimate, -51 ps by ideal-clock path reports with 29 endpoints below zero, worst from the MSHR location locks through the victim draw into the S8 commit record | `make synth-slice` |
+| Layout of one skewed slice at 128 KiB, both corners | no router violation, setup and hold met | not met: 3 router violations at one tag RAM macro pin (a short to VSS and two spacing faults on M4), so the final extraction and the per-corner report stop; after global route +472 ps setup and +9 ps hold, worst over both corners | `make pnr` |
 
-The synthesis and layout figures were measured on the RTL of this revision.
-The slice runs were made before a bound was put on the read of the
-victim-rank table, which changes no value the draw can reach. Both
-synthesis runs miss the clock by their ideal-clock path reports, and the
-layout does not finish clean, as the known issues list. No equivalence
+The skewed runs were made before maintenance was merged and before a bound
+was put on the read of the victim-rank table, which changes no value the draw
+can reach. The decoupled run was made on this revision with maintenance in
+it. Every synthesis run misses the clock by its ideal-clock path reports, and
+the layout does not finish clean, as the known issues list. No equivalence
 check, gate-level simulation, coverage measurement or formal proof has been
 run yet.
 
 ## Known issues
 
 Every known issue, missed target and feature not yet built is listed, a line
-and a reason each, in `dv/known_issues.list`. The main one is that the
-decoupled relocation engine stops counting its debt while an array walk of
-maintenance pauses it, so a whole-cache or partition operation inside a
-transition leaves that build's pointer behind.
+and a reason each, in `dv/known_issues.list`. The main ones are that every
+synthesis run misses the clock on its ideal-clock path reports, that the slice
+layout ends with router violations, and that coverage, formal proofs,
+mutants and equivalence checks are not in the flow yet.
