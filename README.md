@@ -102,10 +102,11 @@ are listed in `tools/README.rst`.
 ## Measured results
 
 The simulator figures come from the testbench against its memory model with a
-100-cycle read latency. They were printed by the whole `make test` list of
-this revision (198 tests, of which every one passed but the same-slice ECC
-case, whose test was then corrected), except the two runs that only `make
-perf` holds. The performance tests fail when a target is missed.
+100-cycle read latency. They were printed by a run of the whole `make test`
+list (198 tests then, every one passing but the same-slice ECC case, whose
+test was corrected afterwards), except the runs that only `make perf` holds.
+The CI command then passed all 196 tests of the list on a clean clone. The
+performance tests fail when a target is missed.
 
 | Figure | Target | Skewed | Decoupled | Make target |
 |---|---|---|---|---|
