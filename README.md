@@ -120,9 +120,9 @@ performance tests fail when a target is missed.
 | Data pipeline, read hits | one op per cycle | 0.998 ops/cycle | shared unit | `make test` (`sdat_perf_s1`) |
 | Protocol models | no error, no deadlock | no error; 636,402 and 481,758 states | the evict pass and data-entry locks have no model | `make model` |
 
-The streaming figures of the two builds at write latency 140 were run in
-`make perf` and the others in `make test`. The skewed figure with rekeying on
-was run in `make test` before it moved to `make perf`.
+The decoupled figures at write latency 140 and with rekeying on came from
+`make perf`. The skewed ones came from `make test`, before those two runs
+moved to `make perf`.
 
 Synthesis and layout run outside CI, at the slow corner and 3.125 ns.
 
