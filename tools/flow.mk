@@ -29,3 +29,7 @@ SYNTH_CMD ?= $(SYNTH_TOOL) tools/synth.tcl
 
 # LAYOUT: the stock flow runs the router in place of openroad
 PNR_EXE ?= $(shell command -v $(PNR_TOOL))
+
+# SIMULATOR MESSAGES: a build error, and a failed check or assertion at run time
+SIM_BUILD_ERROR ?= ^([^ :]+:[0-9]+: error: |poppy: error: )
+SIM_RUN_ERROR   ?= ^(ERROR|FATAL):
