@@ -76,6 +76,9 @@ elab-%:
 MODEL_BUILD = $(BUILD_DIR)/model
 include model/model.mk
 
+# MUTANTS, OUTSIDE CI
+include dv/mutants/mutants.mk
+
 # GENERATED IDF VECTORS
 idf-vectors:
 	$(PYTHON) scripts/idf_vectors.py dv/tests/cases/idf_vectors.hex
