@@ -21,6 +21,7 @@ COPIED = ["rtl", "dv", "scripts", "syn/macros"]
 FIELDS = ["id", "unit", "class", "file", "test", "old", "new"]
 MAX_JOBS = 2
 MAX_WAIVED = 2
+LOG_KEEP = 4 << 20
 
 
 def read_table(path):
@@ -100,22 +101,34 @@ def run_test(tree, test, out, limit):
     result = out / f"{test}.result"
     log = out / f"{test}.log"
     verdict = result.read_text().split()[0] if result.exists() else None
-    return verdict, (log.read_text(errors="replace") if log.exists() else None), seconds
+    return verdict, (log if log.exists() else None), seconds
+
+
+def log_lines(log):
+    # a fault can make a check fire every cycle, so only the head is read and kept
+    with open(log, "rb") as stream:
+        head = stream.read(LOG_KEEP)
+        cut = bool(stream.read(1))
+    if cut:
+        with open(log, "wb") as stream:
+            stream.write(head + b"\n[log cut by the mutant runner]\n")
+    return head.decode(errors="replace").splitlines()
 
 
 def classify(verdict, log, build_error, run_error):
     """Return (outcome, detail); outcome is killed, survived or a reason for no kill."""
     if log is None or verdict is None:
         return "no-log", "the test left no log or result"
-    lines = log.splitlines()
+    lines = log_lines(log)
     built = [line for line in lines if build_error.search(line)]
     if built:
         return "build-error", built[0].strip()
+    failed = [line for line in lines if run_error.search(line) or line.startswith("TEST FAILED")]
     if verdict == "TIMEOUT":
-        return "time-out", "wall-clock limit reached"
+        seen = f", after {len(failed)} error lines" if failed else ""
+        return "time-out", f"wall-clock limit reached{seen}"
     if verdict == "PASS":
         return "survived", "TEST PASSED"
-    failed = [line for line in lines if run_error.search(line) or line.startswith("TEST FAILED")]
     if not failed:
         return "no-check", "failed without a check, assertion or watchdog message"
     first = failed[0].strip()
