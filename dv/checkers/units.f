@@ -7,3 +7,4 @@ dv/checkers/bslc_sdat_chk.sv
 dv/checkers/bslc_keyctl_chk.sv
 dv/checkers/bslc_regs_chk.sv
 dv/checkers/bslc_regs_mnt_chk.sv
+dv/checkers/bslc_sctl_retry_chk.sv
