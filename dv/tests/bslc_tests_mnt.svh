@@ -888,7 +888,7 @@ function automatic void mnt_owned_per_slice(output int count [SLICES][16]);
   for (int s = 0; s < SLICES; s++)
     for (int p = 0; p < 16; p++) count[s][p] = 0;
   for (int s = 0; s < SLICES; s++)
-    for (int b = 0; b < BANKS; b++)
+    for (int b = 0; b < loop_banks; b++)
       for (int r = 0; r < loop_rows; r++) begin
         bit [45:0] word;
         word = tag_img[s][b][r];
