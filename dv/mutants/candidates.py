@@ -1,12 +1,4 @@
 #!/usr/bin/env python3
-"""List the RTL lines that a mutant may be drawn from.
-
-A candidate is a one-line assignment whose right-hand side is neither a
-constant nor a plain copy of one signal, or a condition (if, case select, case item). Its text must occur exactly once in
-its file, so that a mutant can name it by text alone. Conditions and
-assignments to a single bit are control, wider assignments are datapath.
-Output is one tab-separated line per candidate: unit, class, file, line, text.
-"""
 
 import argparse
 import pathlib

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Draws the mutant lines from the candidate list, a fixed number per unit and class.
 set -euo pipefail
 
 candidates=${1:-dv/mutants/candidates.tsv}

@@ -1,11 +1,4 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the tree and run its test.
-
-A row counts as killed only when its test fails through a failed check, an
-assertion or a watchdog of the testbench. A build error, a time-out, a missing
-log or a failure without such a message is reported and is not a kill. Every
-test of the table is first run on an unchanged copy, which must pass.
-"""
 
 import argparse
 import concurrent.futures
