@@ -52,6 +52,7 @@ module bslc_axi_mem_bfm #(
     bit [2:0] size;
     bit [1:0] burst;
     longint unsigned t_ready;
+    longint unsigned t_accept;   // AR handshake, or last W beat of a write
     bit [1:0] resp;
     bit [255:0] data[$];
     bit [31:0] strb[$];
@@ -105,6 +106,21 @@ module bslc_axi_mem_bfm #(
 
   function automatic bit slice_id(bit [7:0] id);
     return id != MID_PASS;
+  endfunction
+
+  // A line with its own latencies takes one per read, and the last one stays.
+  function automatic int rd_latency(la_t la);
+    if (!dn_rd_lat_line.exists(la) || dn_rd_lat_line[la].size() == 0) return dn_rd_lat[PORT];
+    if (dn_rd_lat_line[la].size() > 1) return dn_rd_lat_line[la].pop_front();
+    return dn_rd_lat_line[la][0];
+  endfunction
+
+  function automatic bit held(bit reads, addr_t a);
+    return reads ? dn_rd_hold.exists(a[39:6]) : dn_b_hold.exists(a[39:6]);
+  endfunction
+
+  function automatic void note_latency(burst_t b);
+    if (int'(cycle - b.t_accept) > dn_lat_seen) dn_lat_seen = int'(cycle - b.t_accept);
   endfunction
 
   function automatic bit write_open(la_t la);
@@ -197,7 +213,7 @@ module bslc_axi_mem_bfm #(
       foreach (seen[j]) if (seen[j] == q[i].id) older = 1;
       if (!older) begin
         seen.push_back(q[i].id);
-        if (q[i].t_ready <= cycle) cand.push_back(i);
+        if (q[i].t_ready <= cycle && !held(reads, q[i].addr)) cand.push_back(i);
       end
     end
     if (cand.size() == 0) return -1;
@@ -219,6 +235,7 @@ module bslc_axi_mem_bfm #(
     foreach (r_act[k]) if (k != r_cur) other.push_back(k);
     i = pick(rd_pend, 1);
     if (i >= 0 && (pct > 0 || r_act.size() == 0)) begin
+      note_latency(rd_pend[i]);
       r_act.push_back(rd_pend[i]);
       r_act_beat.push_back(0);
       rd_pend.delete(i);
@@ -259,7 +276,8 @@ module bslc_axi_mem_bfm #(
         r.len = arlen;
         r.size = arsize;
         r.burst = arburst;
-        r.t_ready = cycle + dn_rd_lat[PORT] + jitter();
+        r.t_accept = cycle;
+        r.t_ready = cycle + rd_latency(araddr[39:6]) + jitter();
         r.resp = OKAY;
         for (int k = 0; k <= int'(arlen); k++) begin
           a = beat_addr(araddr, arsize, arlen, arburst, k);
@@ -344,6 +362,7 @@ module bslc_axi_mem_bfm #(
                            wlast, aw_pend[0].data.size(), aw_pend[0].len + 1));
           if (wlast || aw_pend[0].data.size() > int'(aw_pend[0].len)) begin
             w = aw_pend.pop_front();
+            w.t_accept = cycle;
             w.t_ready = cycle + dn_wr_lat[PORT] + jitter();
             w.resp = OKAY;
             hold = 0;
@@ -371,6 +390,7 @@ module bslc_axi_mem_bfm #(
         if (i >= 0) begin
           w = wr_pend[i];
           wr_pend.delete(i);
+          note_latency(w);
           if (w.resp == OKAY) apply_write(w);
           if (dn_log_en) begin
             l = '{default: 0};

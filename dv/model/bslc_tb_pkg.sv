@@ -862,6 +862,10 @@ package bslc_tb_pkg;
   int dn_rd_err_count [la_t];    // remaining injections, 0 = every time
   int dn_wr_err_count [la_t];
   int dn_b_delay [la_t];         // extra cycles before the B of a write of the line
+  int dn_rd_lat_line [la_t][$];  // latency of the next reads of a line, the last one kept
+  bit dn_rd_hold [la_t];         // no read of the line starts its R beats while set
+  bit dn_b_hold [la_t];          // no B of a write of the line is sent while set
+  int dn_lat_seen;               // longest response time given, holds included
   bit dn_strict = 1;             // no overlapping downstream line accesses from the slices
   longint unsigned dn_r_busy [SLICES];
   longint unsigned dn_ar_count [SLICES];

@@ -36,6 +36,9 @@ function automatic int bound_latency();
     if (dn_rd_lat[m] > l) l = dn_rd_lat[m];
     if (dn_wr_lat[m] > l) l = dn_wr_lat[m];
   end
+  foreach (dn_rd_lat_line[la, k]) if (dn_rd_lat_line[la][k] > l) l = dn_rd_lat_line[la][k];
+  // held responses are known only once they are sent
+  if (dn_lat_seen > l + hold) l = dn_lat_seen - hold;
   // the two beats of a line, interleaving and one READY stall of the model
   l = l + dn_jitter + hold + 2 + BOUND_Q;
   if (l > bound_lat_max) bound_lat_max = l;
