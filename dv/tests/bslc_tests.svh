@@ -1673,6 +1673,7 @@ endtask
 `include "bslc_tests_mnt.svh"
 `include "bslc_bound.svh"
 `include "bslc_tests_dec.svh"
+`include "bslc_tests_retry.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1711,6 +1712,7 @@ task automatic run_test(string name);
       if (!found) run_test_regs(name, found);
       if (!found) run_test_dec(name, found);
       if (!found) run_test_mnt(name, found);
+      if (!found) run_test_retry(name, found);
       if (!found) begin
         fail($sformatf("unknown test %s", name));
         $display("TEST FAILED %s", name);
