@@ -1529,12 +1529,18 @@ endtask
 task automatic t_rnd();
   la_t pool[$];
   int ops;
+  int spread;
   start_block();
   set_backpressure(60);
   for (int i = 0; i < 4 * BANKS * ROWS / 2; i++) pool.push_back(rand_la());
   for (int i = 0; i < 16; i++) pool.push_back(pool[i]);
   rnd_noalloc_pct = 10;
   rnd_pt_pct = 5;
+
+  // a quarter of the lines, hot lines among them, with read latencies of their own
+  if ($value$plusargs("DN_RD_LAT_SPREAD=%d", spread))
+    for (int i = 0; i < 4 * BANKS * ROWS / 2; i += 4)
+      dn_rd_lat_line[pool[i]].push_back($urandom_range(spread, 10));
   if (!$value$plusargs("OPS=%d", ops)) ops = 6000;
   rnd_traffic(pool, ops);
   wait_idle();
