@@ -1070,6 +1070,130 @@ task automatic t_irq_epoch();
 endtask
 
 // DISPATCH
+// FAILED CLEANS UNDER MISSES
+// Each round cleans a range of 32 dirty lines, 8 of them in slice s, so that
+// the 8 cleans of the slice are in flight together. Memory holds their B and
+// then answers SLVERR, so each line must be marked dirty again where it
+// stands, with its data. Misses to new lines of the full slice run meanwhile.
+// A miss whose candidates hold a line under clean must not take it as its
+// victim, and in the decoupled build a miss that draws the data entry of such
+// a line must wait for its B. That line is then evicted right behind the B
+// and written back a second time.
+localparam int CLEAN_MISS_ROUNDS = 8;
+localparam int CLEAN_MISS_HOLD = 600;    // cycles of misses with the B held
+localparam int CLEAN_MISS_AFTER = 200;   // cycles of misses after the B
+localparam int CLEAN_MISS_WINDOW = 60;   // eviction right behind the B
+
+task automatic t_mnt_clean_miss();
+  la_t fill[$];
+  int s;
+  int misses;
+  int met;
+  int behind;
+  int kept;
+  start_block();
+  dn_log_en = 1;
+  s = 0;
+  for (int i = 0; i < DATA_DEPTH + DATA_DEPTH / 16; i++) fill.push_back(rand_la(s));
+  install_clean(fill);
+  wait_idle(100 * fill.size() + 20000);
+  misses = 0;
+  met = 0;
+  behind = 0;
+  kept = 0;
+  for (int round = 0; round < CLEAN_MISS_ROUNDS; round++) begin
+    la_t base;
+    la_t range_lines[$];
+    where_t held[$];
+    mnt_req_t r;
+    int first;
+    int dirty;
+    int start;
+    longint unsigned released;
+
+    base = rand_la() & ~34'h1F;
+    for (int i = 0; i < 32; i++) range_lines.push_back(base + la_t'(i));
+    install_dirty(range_lines);
+    wait_idle();
+    mnt_snapshot();
+    dirty = 0;
+    foreach (range_lines[i]) begin
+      if (!mnt_before.exists(range_lines[i]) || !mnt_before[range_lines[i]].dirty) continue;
+      dirty++;
+      dn_wr_err[range_lines[i]] = SLVERR;
+      dn_wr_err_count[range_lines[i]] = 1;
+      dn_b_hold[range_lines[i]] = 1;
+      if (slice_of(range_lines[i]) == s) held.push_back(find_line(range_lines[i]));
+    end
+
+    // every clean in flight, then misses while memory holds their B
+    first = dn_log.size();
+    mnt_touch_from = next_serial;
+    r = mnt_req(MNT_CLEAN, MNT_RANGE, 0, base, base + 31);
+    mnt_start(r, {});
+    start = int'(cycle);
+    while (count_dn_writes(range_lines, first) < dirty && int'(cycle) - start < 2000)
+      @(posedge clk);
+    if (count_dn_writes(range_lines, first) < dirty)
+      fail($sformatf("round %0d: %0d of %0d cleans sent", round,
+                     count_dn_writes(range_lines, first), dirty));
+    released = cycle + CLEAN_MISS_HOLD;
+    while (cycle < released + CLEAN_MISS_AFTER) begin
+      la_t la;
+      if (cycle >= released && dn_b_hold.size() > 0) begin
+        released = cycle;
+        dn_b_hold.delete();
+      end
+      la = rand_la(s);
+      if (dn_b_hold.size() > 0)
+        foreach (held[k])
+          if (idf_row(slot_key[cur_slot], tag_of(la), held[k].bank, ROWS) == held[k].row) begin
+            met++;
+            break;
+          end
+      void'(rd(1 + misses % 3, 8'(misses % 8), pa_of(la), 1));
+      misses++;
+      wait_cycles(2);
+    end
+    mnt_wait(r, 20000, 1);
+    reg_wr(REG_IRQ_STATUS, IRQ_ALL);
+    wait_idle();
+
+    // a line of the range stays dirty where it stands, or it was written
+    // back again after its B
+    snapshot();
+    foreach (range_lines[i]) begin
+      la_t la;
+      int w1;
+      int w2;
+      where_t w;
+      la = range_lines[i];
+      if (!mnt_before.exists(la) || !mnt_before[la].dirty) continue;
+      w1 = find_dn_line(1, la, first);
+      w2 = w1 < 0 ? -1 : find_dn_line(1, la, w1 + 1);
+      w = find_line(la);
+      if (w2 >= 0) begin
+        if (dn_log[w2].t < released)
+          fail($sformatf("round %0d: line %09x written again before the B of its clean", round, la));
+        else if (slice_of(la) == s && dn_log[w2].t < released + CLEAN_MISS_WINDOW) behind++;
+      end else if (!w.found || !w.dirty) begin
+        fail($sformatf("round %0d: line %09x is %s after its failed clean", round, la,
+                       w.found ? "clean" : "gone"));
+      end else begin
+        kept++;
+      end
+    end
+    foreach (range_lines[i]) void'(rd(i % PORTS, 8'(i % 8), pa_of(range_lines[i]), 1));
+    wait_idle();
+  end
+  $display("mnt_clean_miss: %0d misses, %0d with a line under clean among their candidates, %0d lines evicted within %0d cycles of the B of their clean, %0d kept dirty",
+           misses, met, behind, CLEAN_MISS_WINDOW, kept);
+  if (met < 8) fail($sformatf("only %0d misses had a line under clean among their candidates", met));
+  if (BUILD == 1 && behind < 4)
+    fail($sformatf("only %0d misses drew the data entry of a line under clean", behind));
+  finish_test("mnt_clean_miss");
+endtask
+
 task automatic run_test_mnt(string name, output bit found);
   found = 1;
   case (name)
@@ -1085,6 +1209,7 @@ task automatic run_test_mnt(string name, output bit found);
     "caps": t_caps();
     "weights": t_weights();
     "irq_epoch": t_irq_epoch();
+    "mnt_clean_miss": t_mnt_clean_miss();
     default: found = 0;
   endcase
 endtask

@@ -16,52 +16,6 @@ localparam int RETRY_GEN_B_FIRST = 6;
 localparam int RETRY_GEN_B_STEP = 6;
 localparam int RETRY_GEN_B_STEPS = 3;
 
-// index in dn_log of the first read or write of the line logged from start on, -1 if none
-function automatic int find_dn_line(bit write, la_t la, int start);
-  for (int i = start; i < dn_log.size(); i++)
-    if (dn_log[i].write == write && dn_log[i].addr[39:6] == la) return i;
-  return -1;
-endfunction
-
-task automatic wait_dn_line(bit write, la_t la, int start, output int index,
-                            input int limit = 2000);
-  int t0;
-  t0 = int'(cycle);
-  index = find_dn_line(write, la, start);
-  while (index < 0) begin
-    if (int'(cycle) - t0 > limit) begin
-      fail($sformatf("no downstream %s of line %09x within %0d cycles", write ? "write" : "read",
-                     la, limit));
-      return;
-    end
-    @(posedge clk);
-    index = find_dn_line(write, la, start);
-  end
-endtask
-
-function automatic int count_dn_reads(la_t lines[$], int start);
-  bit want [la_t];
-  int n;
-  foreach (lines[i]) want[lines[i]] = 1;
-  n = 0;
-  for (int i = start; i < dn_log.size(); i++)
-    if (!dn_log[i].write && want.exists(dn_log[i].addr[39:6])) n++;
-  return n;
-endfunction
-
-task automatic wait_dn_reads(la_t lines[$], int start, int count, input int limit = 2000);
-  int t0;
-  t0 = int'(cycle);
-  while (count_dn_reads(lines, start) < count) begin
-    if (int'(cycle) - t0 > limit) begin
-      fail($sformatf("%0d of %0d downstream reads seen after %0d cycles",
-                     count_dn_reads(lines, start), count, limit));
-      return;
-    end
-    @(posedge clk);
-  end
-endtask
-
 task automatic release_holds();
   dn_rd_hold.delete();
   dn_b_hold.delete();
