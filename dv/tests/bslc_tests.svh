@@ -1432,6 +1432,62 @@ function automatic int find_b(bit [7:0] id, la_t la, int start);
   return -1;
 endfunction
 
+// index in dn_log of the first read or write of the line logged from start on, -1 if none
+function automatic int find_dn_line(bit write, la_t la, int start);
+  for (int i = start; i < dn_log.size(); i++)
+    if (dn_log[i].write == write && dn_log[i].addr[39:6] == la) return i;
+  return -1;
+endfunction
+
+task automatic wait_dn_line(bit write, la_t la, int start, output int index,
+                            input int limit = 2000);
+  int t0;
+  t0 = int'(cycle);
+  index = find_dn_line(write, la, start);
+  while (index < 0) begin
+    if (int'(cycle) - t0 > limit) begin
+      fail($sformatf("no downstream %s of line %09x within %0d cycles", write ? "write" : "read",
+                     la, limit));
+      return;
+    end
+    @(posedge clk);
+    index = find_dn_line(write, la, start);
+  end
+endtask
+
+function automatic int count_dn_reads(la_t lines[$], int start);
+  bit want [la_t];
+  int n;
+  foreach (lines[i]) want[lines[i]] = 1;
+  n = 0;
+  for (int i = start; i < dn_log.size(); i++)
+    if (!dn_log[i].write && want.exists(dn_log[i].addr[39:6])) n++;
+  return n;
+endfunction
+
+function automatic int count_dn_writes(la_t lines[$], int start);
+  bit want [la_t];
+  int n;
+  foreach (lines[i]) want[lines[i]] = 1;
+  n = 0;
+  for (int i = start; i < dn_log.size(); i++)
+    if (dn_log[i].write && want.exists(dn_log[i].addr[39:6])) n++;
+  return n;
+endfunction
+
+task automatic wait_dn_reads(la_t lines[$], int start, int count, input int limit = 2000);
+  int t0;
+  t0 = int'(cycle);
+  while (count_dn_reads(lines, start) < count) begin
+    if (int'(cycle) - t0 > limit) begin
+      fail($sformatf("%0d of %0d downstream reads seen after %0d cycles",
+                     count_dn_reads(lines, start), count, limit));
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
 // CE-1: two failed fills with merged bytes in one slice while the first
 // write-out's B is held back by memory
 task automatic t_ce1();
@@ -1529,12 +1585,18 @@ endtask
 task automatic t_rnd();
   la_t pool[$];
   int ops;
+  int spread;
   start_block();
   set_backpressure(60);
   for (int i = 0; i < 4 * BANKS * ROWS / 2; i++) pool.push_back(rand_la());
   for (int i = 0; i < 16; i++) pool.push_back(pool[i]);
   rnd_noalloc_pct = 10;
   rnd_pt_pct = 5;
+
+  // a quarter of the lines, hot lines among them, with read latencies of their own
+  if ($value$plusargs("DN_RD_LAT_SPREAD=%d", spread))
+    for (int i = 0; i < 4 * BANKS * ROWS / 2; i += 4)
+      dn_rd_lat_line[pool[i]].push_back($urandom_range(spread, 10));
   if (!$value$plusargs("OPS=%d", ops)) ops = 6000;
   rnd_traffic(pool, ops);
   wait_idle();
@@ -1673,6 +1735,7 @@ endtask
 `include "bslc_tests_mnt.svh"
 `include "bslc_bound.svh"
 `include "bslc_tests_dec.svh"
+`include "bslc_tests_retry.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1711,6 +1774,7 @@ task automatic run_test(string name);
       if (!found) run_test_regs(name, found);
       if (!found) run_test_dec(name, found);
       if (!found) run_test_mnt(name, found);
+      if (!found) run_test_retry(name, found);
       if (!found) begin
         fail($sformatf("unknown test %s", name));
         $display("TEST FAILED %s", name);
