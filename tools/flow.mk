@@ -29,3 +29,11 @@ SYNTH_CMD ?= $(SYNTH_TOOL) tools/synth.tcl
 
 # LAYOUT: the stock flow runs the router in place of openroad
 PNR_EXE ?= $(shell command -v $(PNR_TOOL))
+
+# EQUIVALENCE: a job template takes {golden} {boxes} {netlist} {top}
+# {libraries} {hints} {threads} {budget} {report} {log}, and the run exits 0
+# only on a proof. The first proves a netlist against the reference that
+# synthesis writes from the RTL, the second one netlist against another.
+EQUIV_JOB_TEMPLATE ?= tools/equiv_job.yaml
+EQUIV_NETLIST_JOB_TEMPLATE ?= tools/equiv_netlist_job.yaml
+EQUIV_CMD ?= $(EQUIV_TOOL) --config

@@ -20,6 +20,7 @@ proc setting {name default} {
 set file_list [setting FILE_LIST rtl/bslc_skewed.f]
 set sdc_file [setting SDC_FILE syn/constraints/bslc.sdc]
 set threads [setting THREADS 4]
+set equiv_dir [setting EQUIV_DIR ""]
 if {![info exists ::env(FLOW_HOME)]} {
   fail "FLOW_HOME is not set"
 }
@@ -82,7 +83,13 @@ set_design_rules -same_polarity
 set_reset_inputs rst_n
 read_sdc $sdc_file
 
-synthesize
+# The stages guide the equivalence checker and leave the netlist as it is.
+if {$equiv_dir ne ""} {
+  file mkdir $equiv_dir
+  synthesize -stages [file join $equiv_dir stages]
+} else {
+  synthesize
+}
 
 # RESULTS
 write_netlist [file join $out_dir $top.v]
@@ -91,4 +98,7 @@ report_cell_usage > [file join $out_dir cells.txt]
 report_estimate -path_count 4 > [file join $out_dir estimate.txt]
 report_checks -path_count 400 -format end > [file join $out_dir timing_ends.txt]
 report_checks -path_count 10 > [file join $out_dir timing.txt]
+if {$equiv_dir ne ""} {
+  write_reference -findings [file join $equiv_dir ref.findings] [file join $equiv_dir ref.v]
+}
 report_results
