@@ -17,7 +17,7 @@ BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
 .PHONY: all lint test elab perf verilator idf-vectors idf-check regmap regmap-check clean synth \
-  synth-slice synth-decoupled pnr
+  synth-slice synth-decoupled pnr equiv equiv-synth equiv-route
 
 all: lint test elab
 
@@ -108,6 +108,8 @@ regmap-check:
 SYNTH_DIR  = $(BUILD_DIR)/synth
 PNR_DIR    = $(BUILD_DIR)/pnr
 PNR_RESULT = asap7/bslc_slice_128k/base
+PNR_CORES ?= 4
+SLICE_EQUIV_DIR = $(SYNTH_DIR)/slice_128k/equiv
 
 synth: tools-check
 	mkdir -p $(SYNTH_DIR)
@@ -124,7 +126,8 @@ synth-decoupled: tools-check
 
 synth-slice: tools-check
 	mkdir -p $(SYNTH_DIR)
-	$(SYNTH_CMD) bslc_slice $(SYNTH_DIR)/slice_128k BUILD=$(BUILD_PARAM_skewed) ROWS=128 \
+	EQUIV_DIR=$(SLICE_EQUIV_DIR) $(SYNTH_CMD) bslc_slice $(SYNTH_DIR)/slice_128k \
+	  BUILD=$(BUILD_PARAM_skewed) ROWS=128 \
 	  > $(SYNTH_DIR)/slice_128k.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/slice_128k.log; exit 1; }
 	@cat $(SYNTH_DIR)/slice_128k/results.txt
 
@@ -133,10 +136,13 @@ pnr: synth-slice
 	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
 	  SLICE_NETLIST=$(abspath $(SYNTH_DIR)/slice_128k/bslc_slice.v) \
-	  WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$(PNR_EXE)
+	  WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 	grep -q '"detailedroute__route__drc_errors": 0,' $(PNR_DIR)/logs/$(PNR_RESULT)/5_2_route.json
-	awk '{ print } $$3 < 0 || $$5 < 0 { bad = 1 } END { exit (bad || NR == 0) }' \
+	awk '{ print } NF != 5 || $$2 != "setup" || $$4 != "hold" || $$3 !~ /^-?[0-9]+\.[0-9]+$$/ || \
+	  $$5 !~ /^-?[0-9]+\.[0-9]+$$/ || $$3 ~ /^-/ || $$5 ~ /^-/ { bad = 1 } END { exit (bad || NR != 2) }' \
 	  $(PNR_DIR)/reports/$(PNR_RESULT)/corner_slack.rpt
+
+include syn/equiv/equiv.mk
 
 clean:
 	rm -rf $(BUILD_DIR)
