@@ -33,3 +33,11 @@ PNR_EXE ?= $(shell command -v $(PNR_TOOL))
 # SIMULATOR MESSAGES: a build error, and a failed check or assertion at run time
 SIM_BUILD_ERROR ?= ^([^ :]+:[0-9]+: error: |poppy: error: )
 SIM_RUN_ERROR   ?= ^(ERROR|FATAL):
+
+# EQUIVALENCE: a job template takes {golden} {boxes} {netlist} {top}
+# {libraries} {hints} {threads} {budget} {report} {log}, and the run exits 0
+# only on a proof. The first proves a netlist against the reference that
+# synthesis writes from the RTL, the second one netlist against another.
+EQUIV_JOB_TEMPLATE ?= tools/equiv_job.yaml
+EQUIV_NETLIST_JOB_TEMPLATE ?= tools/equiv_netlist_job.yaml
+EQUIV_CMD ?= $(EQUIV_TOOL) --config
