@@ -8,6 +8,7 @@ out=${TEST_OUT:-build/test}
 jobs=${TEST_JOBS:-$(nproc)}
 limit=${TEST_TIME_LIMIT:-1200}
 filter=${TEST_FILTER:-.}
+cache=${TEST_CACHE:-$out/cache}
 
 if [ -z "${SIM_TEMPLATE:-}" ]; then
   echo "SIM_TEMPLATE is not set"
@@ -26,6 +27,7 @@ run_one() {
   args=${args//\{random_init\}/${SIM_RANDOM_INIT:-}}
   args=${args//\{seed\}/$seed}
   local cmd=${SIM_TEMPLATE//\{list\}/$list}
+  cmd=${cmd//\{cache\}/$cache}
   cmd=${cmd//\{top\}/$top}
   cmd=${cmd//\{seed\}/$seed}
   cmd=${cmd//\{args\}/$args}
@@ -42,7 +44,7 @@ run_one() {
   printf '%s %s %ds\n' "$verdict" "$name" $((SECONDS - start)) >"$out/$name.result"
 }
 export -f run_one
-export SIM_TEMPLATE SIM_RANDOM_INIT out limit
+export SIM_TEMPLATE SIM_RANDOM_INIT out limit cache
 
 rm -f "$out"/*.result
 grep -v '^\s*#' "$manifest" | grep -v '^\s*$' | grep -E "$filter" |
