@@ -6,8 +6,11 @@ SYNTH_TOOL  ?= gatesyn
 PNR_TOOL    ?= laypnr
 EQUIV_TOOL  ?= eqcheck
 
-# ONE TEST: {list} {top} {seed} {args} {dir} are filled in by the test runner
-SIM_TEMPLATE ?= $(SIM_TOOL) sim -f {list} --top {top} --seed {seed} {args}
+# ONE TEST: {list} {top} {seed} {args} {cache} are filled in by the test runner
+# Tests of one file list and top load one compile from the cache, which the
+# simulator checks against the sources on every run. A run with a two-state
+# part is never kept there and compiles each time.
+SIM_TEMPLATE ?= $(SIM_TOOL) sim -f {list} --top {top} --seed {seed} --cache {cache} {args}
 
 # RANDOM INITIAL STATE OF EVERY REGISTER AND MEMORY WORD
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module bslc_top
