@@ -359,12 +359,14 @@ module bslc_tb #(
   logic [10:0] tap_ptr [SLICES];
   logic [SLICES-1:0] tap_busy;
 
+`ifndef BSLC_TB_NETLIST
   assign tap_epoch = u_dut.kc_epoch;
   assign tap_trans = u_dut.kc_trans_active;
   for (gp = 0; gp < SLICES; gp = gp + 1) begin : g_tap
     assign tap_ptr[gp]  = u_dut.g_slice[gp].u_slice.sl_reloc_ptr;
     assign tap_busy[gp] = u_dut.g_slice[gp].u_slice.sl_reloc_busy;
   end
+`endif
 
   // ARRAY BACKDOOR
   // Every bank and column gets its own block because a hierarchical name
@@ -410,6 +412,9 @@ module bslc_tb #(
   logic [TE_WORD_DEC_W-1:0] watch_last [TAG_BANKS][2];
   tag_event_t tag_events [$];
 
+  // A netlist has no behavioral arrays to reach, so the gate-level run leaves
+  // the backdoor out.
+`ifndef BSLC_TB_NETLIST
   genvar gs;
   genvar gb;
   for (gs = 0; gs < SLICES; gs = gs + 1) begin : g_bd
@@ -491,6 +496,7 @@ module bslc_tb #(
       end
     end
   end
+`endif
 
   task automatic snapshot();
     @(negedge clk);
@@ -960,7 +966,11 @@ module bslc_tb #(
     @(finish_ev);
     if ($value$plusargs("LABEL=%s", label)) finish_name = label;
     wait_idle();
+`ifdef BSLC_TB_NETLIST
+    $display("[%0d] walk: left out on the netlist", cycle);
+`else
     residency_walk();
+`endif
     check_counters();
     checked = 0;
     foreach (txn[s]) if (txn[s].done) checked++;
@@ -996,6 +1006,19 @@ module bslc_tb #(
     else errors++;
   endfunction
 
+  // The netlist keeps the transition state under no fixed name, so the
+  // gate-level run keeps only the model's reset and fails on a second key.
+`ifdef BSLC_TB_NETLIST
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transition_reset();
+      monitor_keys = 0;
+    end else if (key_valid && key_ready) begin
+      if (monitor_keys > 0) monitor_fail("a second key on the netlist, whose transition is not monitored");
+      monitor_keys++;
+    end
+  end
+`else
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       transition_reset();
@@ -1103,6 +1126,7 @@ module bslc_tb #(
       idle_history = {idle_history[1:0], !tap_trans && !key_pending};
     end
   end
+`endif
 
   // LINES LEFT BEHIND
   // When a transition ends every row has been relocated, so no valid entry of

@@ -104,16 +104,13 @@ always @(posedge clk) begin
   mon_cycle++;
   mon_irq.push_back(irq);
   mon_key_ready.push_back(key_ready);
-  mon_trans.push_back(u_dut.kc_trans_active);
+  mon_trans.push_back(tap_trans);
   begin
     int lowest;
-    lowest = int'(u_dut.g_slice[0].u_slice.sl_reloc_ptr);
-    if (int'(u_dut.g_slice[1].u_slice.sl_reloc_ptr) < lowest)
-      lowest = int'(u_dut.g_slice[1].u_slice.sl_reloc_ptr);
-    if (int'(u_dut.g_slice[2].u_slice.sl_reloc_ptr) < lowest)
-      lowest = int'(u_dut.g_slice[2].u_slice.sl_reloc_ptr);
-    if (int'(u_dut.g_slice[3].u_slice.sl_reloc_ptr) < lowest)
-      lowest = int'(u_dut.g_slice[3].u_slice.sl_reloc_ptr);
+    lowest = int'(tap_ptr[0]);
+    if (int'(tap_ptr[1]) < lowest) lowest = int'(tap_ptr[1]);
+    if (int'(tap_ptr[2]) < lowest) lowest = int'(tap_ptr[2]);
+    if (int'(tap_ptr[3]) < lowest) lowest = int'(tap_ptr[3]);
     mon_ptr_min.push_back(lowest);
   end
   if (key_valid && key_ready) mon_key_taken.push_back(mon_cycle);
