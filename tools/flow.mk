@@ -15,6 +15,9 @@ SIM_TEMPLATE ?= $(SIM_TOOL) sim -f {list} --top {top} --seed {seed} --cache {cac
 # RANDOM INITIAL STATE OF EVERY REGISTER AND MEMORY WORD
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module bslc_top
 
+# GATE-LEVEL RUN: four states from X, cell timing off
+GLS_SIM_CMD ?= $(SIM_TOOL) sim -nospecify --timescale 1ns/1ps
+
 # WHOLE-DESIGN READ: no latch, loop, undriven or multiply driven net
 ELAB_CMD ?= $(SYNTH_TOOL) lint --rules chip --no-latches --portable \
   $(foreach m,$(MACRO_MODELS),--ours $(m))
