@@ -76,6 +76,10 @@ elab-%:
 MODEL_BUILD = $(BUILD_DIR)/model
 include model/model.mk
 
+# GATE-LEVEL RUN OF THE REDUCED TOP, OUTSIDE CI
+.PHONY: gls gls-synth
+include dv/gls/gls.mk
+
 # GENERATED IDF VECTORS
 idf-vectors:
 	$(PYTHON) scripts/idf_vectors.py dv/tests/cases/idf_vectors.hex
