@@ -8,6 +8,7 @@ GLS_TEST     = rnd
 GLS_SEED     = 1
 GLS_PLUSARGS = +TEST=$(GLS_TEST)
 GLS_LIMIT    = 10800
+GLS_THREADS  = 4
 
 GLS_NETLIST  = $(GLS_DIR)/synth/$(TOP).v
 GLS_GATES    = $(GLS_DIR)/$(TOP)_netlist.v
@@ -25,7 +26,7 @@ gls-synth: $(GLS_NETLIST)
 
 $(GLS_NETLIST): $(GLS_SOURCES) | tools-check
 	mkdir -p $(GLS_DIR)
-	FILE_LIST=rtl/bslc_$(GLS_BUILD).f $(SYNTH_CMD) $(TOP) $(GLS_DIR)/synth \
+	FILE_LIST=rtl/bslc_$(GLS_BUILD).f THREADS=$(GLS_THREADS) $(SYNTH_CMD) $(TOP) $(GLS_DIR)/synth \
 	  BUILD=$(BUILD_PARAM_$(GLS_BUILD)) ROWS=$(GLS_ROWS) MSHRS=$(GLS_MSHRS) WBTS=$(GLS_WBTS) \
 	  > $(GLS_DIR)/synth.log 2>&1 || { tail -n 40 $(GLS_DIR)/synth.log; rm -f $@; exit 1; }
 	@cat $(GLS_DIR)/synth/results.txt
