@@ -413,8 +413,10 @@ module bslc_tb #(
   tag_event_t tag_events [$];
 
   // A netlist has no behavioral arrays to reach, so the gate-level run leaves
-  // the backdoor out.
-`ifndef BSLC_TB_NETLIST
+  // the backdoor out and fails any test that uses it.
+`ifdef BSLC_TB_NETLIST
+  always @(snap_ev or poke_ev or scramble_ev) fail("the array backdoor is left out on the netlist");
+`else
   genvar gs;
   genvar gb;
   for (gs = 0; gs < SLICES; gs = gs + 1) begin : g_bd
