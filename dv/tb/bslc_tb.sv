@@ -413,10 +413,9 @@ module bslc_tb #(
   tag_event_t tag_events [$];
 
   // A netlist has no behavioral arrays to reach, so the gate-level run leaves
-  // the backdoor out and fails any test that uses it.
-`ifdef BSLC_TB_NETLIST
-  always @(snap_ev or poke_ev or scramble_ev) fail("the array backdoor is left out on the netlist");
-`else
+  // the backdoor out and fails any test that uses it. The check sits in the
+  // tasks because a new process would change the random draws of the others.
+`ifndef BSLC_TB_NETLIST
   genvar gs;
   genvar gb;
   for (gs = 0; gs < SLICES; gs = gs + 1) begin : g_bd
@@ -502,6 +501,9 @@ module bslc_tb #(
 
   task automatic snapshot();
     @(negedge clk);
+`ifdef BSLC_TB_NETLIST
+    fail("the array backdoor is left out on the netlist");
+`endif
     ->snap_ev;
     #1;
   endtask
@@ -510,6 +512,9 @@ module bslc_tb #(
   task automatic flip_bits(int slice, int array, int index, bit [287:0] mask);
     flip_t f;
     @(negedge clk);
+`ifdef BSLC_TB_NETLIST
+    fail("the array backdoor is left out on the netlist");
+`endif
     poke_slice = slice;
     poke_array = array;
     poke_index = index;
@@ -527,6 +532,9 @@ module bslc_tb #(
   // write a whole tag word, not recorded as a flip
   task automatic write_tag(int slice, int bank, int row, tag_word_t word);
     @(negedge clk);
+`ifdef BSLC_TB_NETLIST
+    fail("the array backdoor is left out on the netlist");
+`endif
     poke_slice = slice;
     poke_array = 0;
     poke_index = bank * ROWS + row;
@@ -540,6 +548,9 @@ module bslc_tb #(
   // start logging the tag words of two rows of one slice
   task automatic watch_tags(int slice, int row_a, int row_b);
     @(negedge clk);
+`ifdef BSLC_TB_NETLIST
+    fail("the array backdoor is left out on the netlist");
+`endif
     watch_rows[0] = row_a;
     watch_rows[1] = row_b;
     for (int b = 0; b < TAG_BANKS; b++)
@@ -922,6 +933,9 @@ module bslc_tb #(
     repeat (10) @(posedge clk);
     if (scramble) begin
       @(negedge clk);
+`ifdef BSLC_TB_NETLIST
+      fail("the array backdoor is left out on the netlist");
+`endif
       ->scramble_ev;
       #1;
     end
