@@ -79,6 +79,10 @@ include model/model.mk
 # MUTANTS, OUTSIDE CI
 include dv/mutants/mutants.mk
 
+# GATE-LEVEL RUN OF THE REDUCED TOP, OUTSIDE CI
+.PHONY: gls gls-synth
+include dv/gls/gls.mk
+
 # GENERATED IDF VECTORS
 idf-vectors:
 	$(PYTHON) scripts/idf_vectors.py dv/tests/cases/idf_vectors.hex
