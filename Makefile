@@ -17,7 +17,7 @@ BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
 .PHONY: all lint test elab perf verilator idf-vectors idf-check regmap regmap-check clean synth \
-  synth-slice synth-decoupled pnr
+  synth-slice synth-decoupled synth-slice-decoupled pnr
 
 all: lint test elab
 
@@ -127,6 +127,13 @@ synth-slice: tools-check
 	$(SYNTH_CMD) bslc_slice $(SYNTH_DIR)/slice_128k BUILD=$(BUILD_PARAM_skewed) ROWS=128 \
 	  > $(SYNTH_DIR)/slice_128k.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/slice_128k.log; exit 1; }
 	@cat $(SYNTH_DIR)/slice_128k/results.txt
+
+synth-slice-decoupled: tools-check
+	mkdir -p $(SYNTH_DIR)
+	FILE_LIST=rtl/bslc_decoupled.f $(SYNTH_CMD) bslc_slice $(SYNTH_DIR)/slice_128k_decoupled \
+	  BUILD=$(BUILD_PARAM_decoupled) ROWS=128 \
+	  > $(SYNTH_DIR)/slice_128k_decoupled.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/slice_128k_decoupled.log; exit 1; }
+	@cat $(SYNTH_DIR)/slice_128k_decoupled/results.txt
 
 pnr: synth-slice
 	@test -n "$(FLOW_HOME)" && test -n "$(PNR_EXE)" || { echo "FLOW_HOME or the router is missing"; exit 1; }
