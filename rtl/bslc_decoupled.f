@@ -33,6 +33,7 @@ rtl/slice/ctrl/bslc_sctl_issue.v
 rtl/slice/ctrl/bslc_sctl_pipe.v
 rtl/slice/ctrl/bslc_sctl_dec_reloc.v
 rtl/slice/ctrl/bslc_sctl_rptr.v
+rtl/slice/ctrl/bslc_sctl_dec_rank.v
 rtl/slice/ctrl/bslc_sctl_dec_lookup.v
 rtl/slice/ctrl/bslc_sctl_dec_commit.v
 rtl/slice/ctrl/bslc_sctl_dec_decide_mnt.v

@@ -168,40 +168,55 @@ module bslc_sctl_dec_lookup #(
   assign lk_use_own      = lk_use_own_c;
   assign lk_any_unlocked = |lk_unlocked;
 
-  // SKEW AND WAY OF A FILL
-  // The popcounts of both skews and the way draws within each skew run in
-  // parallel, and the skew compare only selects between the two draws.
-  wire [WAYS-1:0] lk_inv0 = lk_cand_inv[WAYS-1:0];
-  wire [WAYS-1:0] lk_inv1 = lk_cand_inv[BANKS-1:WAYS];
-  reg  [     3:0] lk_count0;
-  reg  [     3:0] lk_count1;
-  reg  [     3:0] lk_rank0;
-  reg  [     3:0] lk_rank1;
-  reg  [WAYS-1:0] lk_way0_vec;
-  reg  [WAYS-1:0] lk_way1_vec;
+  // PICK TABLE
+  // Entry c is the rank that the random byte picks among c candidates, the
+  // high bits of rank byte times c. The table is built beside the counts, so
+  // no multiply follows a count.
+  localparam COUNT_W = 5;
+  localparam WAY_COUNT_W = 4;
+  reg [(BANKS+1)*COUNT_W-1:0] lk_pick_table;
+  reg [(WAYS+1)*WAY_COUNT_W-1:0] lk_way_table;
   // The low byte of each product is the fraction that the draw drops.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    11:0] lk_scaled0 = prng_bits[7:0] * lk_count0;
-  wire [    11:0] lk_scaled1 = prng_bits[7:0] * lk_count1;
+  reg [12:0] lk_scaled;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     3:0] lk_pick0 = lk_scaled0[11:8];
-  wire [     3:0] lk_pick1 = lk_scaled1[11:8];
   always @* begin
-    lk_count0 = 4'd0;
-    lk_count1 = 4'd0;
-    for (w = 0; w < WAYS; w = w + 1) begin
-      lk_count0 = lk_count0 + {3'd0, lk_inv0[w]};
-      lk_count1 = lk_count1 + {3'd0, lk_inv1[w]};
+    for (b = 0; b <= BANKS; b = b + 1) begin
+      lk_scaled = prng_bits[7:0] * b[4:0];
+      lk_pick_table[COUNT_W*b+:COUNT_W] = lk_scaled[12:8];
     end
-    lk_rank0 = 4'd0;
-    lk_rank1 = 4'd0;
-    for (w = 0; w < WAYS; w = w + 1) begin
-      lk_way0_vec[w] = lk_inv0[w] && (lk_rank0 == lk_pick0);
-      lk_way1_vec[w] = lk_inv1[w] && (lk_rank1 == lk_pick1);
-      lk_rank0 = lk_rank0 + {3'd0, lk_inv0[w]};
-      lk_rank1 = lk_rank1 + {3'd0, lk_inv1[w]};
+    for (w = 0; w <= WAYS; w = w + 1) begin
+      lk_way_table[WAY_COUNT_W*w+:WAY_COUNT_W] = lk_pick_table[COUNT_W*w+:WAY_COUNT_W];
     end
   end
+
+  // SKEW AND WAY OF A FILL
+  // Both skews are counted and drawn in parallel, and the skew compare only
+  // selects between the two draws.
+  wire [WAY_COUNT_W-1:0] lk_count0;
+  wire [WAY_COUNT_W-1:0] lk_count1;
+  wire [       WAYS-1:0] lk_way0_vec;
+  wire [       WAYS-1:0] lk_way1_vec;
+
+  bslc_sctl_dec_rank #(
+      .N      (WAYS),
+      .COUNT_W(WAY_COUNT_W)
+  ) u_rank_inv0 (
+      .cand      (lk_cand_inv[WAYS-1:0]),
+      .pick_table(lk_way_table),
+      .count     (lk_count0),
+      .pick_vec  (lk_way0_vec)
+  );
+
+  bslc_sctl_dec_rank #(
+      .N      (WAYS),
+      .COUNT_W(WAY_COUNT_W)
+  ) u_rank_inv1 (
+      .cand      (lk_cand_inv[BANKS-1:WAYS]),
+      .pick_table(lk_way_table),
+      .count     (lk_count1),
+      .pick_vec  (lk_way1_vec)
+  );
 
   // The random bit decides a tie. A tie of two empty skews picks nothing,
   // because the fill then takes the victim path.
@@ -215,36 +230,58 @@ module bslc_sctl_dec_lookup #(
   // A destination pass may use every bank but its source bank, since a bank
   // takes one tag write per cycle. An invalid location in a new-key row
   // comes first, because a line placed in an old-key row is captured again.
+  // Each pool is drawn on its own, and the late choice between them only
+  // selects a drawn vector.
   wire [BANKS-1:0] lk_move_bank = {{(BANKS - 1) {1'b0}}, 1'b1} << lk_trk;
   wire [BANKS-1:0] lk_dest = lk_unlocked & ~lk_move_bank;
   wire [BANKS-1:0] lk_dest_inv = lk_dest & ~lk_valid_c;
   wire [BANKS-1:0] lk_dest_new = lk_dest_inv & lk_new_row;
   wire [BANKS-1:0] lk_move_pool = (|lk_dest_new) ? lk_dest_new :
       (|lk_dest_inv) ? lk_dest_inv : lk_dest;
-  wire [BANKS-1:0] lk_demand_pool = lk_use_own_c ? lk_cand_own : lk_cand_valid;
-  wire [BANKS-1:0] lk_pool = lk_move ? lk_move_pool : lk_demand_pool;
 
-  reg [4:0] lk_pool_count;
-  reg [4:0] lk_pool_rank;
-  reg [BANKS-1:0] lk_vic_vec_c;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [12:0] lk_scaled = prng_bits[7:0] * lk_pool_count;
+  wire [COUNT_W-1:0] lk_valid_count;
+  wire [COUNT_W-1:0] lk_own_count;
+  wire [COUNT_W-1:0] lk_move_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [4:0] lk_pool_pick = lk_scaled[12:8];
-  always @* begin
-    lk_pool_count = 5'd0;
-    for (b = 0; b < BANKS; b = b + 1) begin
-      lk_pool_count = lk_pool_count + {4'd0, lk_pool[b]};
-    end
-    lk_pool_rank = 5'd0;
-    for (b = 0; b < BANKS; b = b + 1) begin
-      lk_vic_vec_c[b] = lk_pool[b] && (lk_pool_rank == lk_pool_pick);
-      lk_pool_rank = lk_pool_rank + {4'd0, lk_pool[b]};
-    end
-  end
+  wire [  BANKS-1:0] lk_valid_vic;
+  wire [  BANKS-1:0] lk_own_vic;
+  wire [  BANKS-1:0] lk_move_vic;
 
-  assign lk_vic_any  = |lk_pool;
-  assign lk_vic_vec  = lk_vic_vec_c;
+  bslc_sctl_dec_rank #(
+      .N      (BANKS),
+      .COUNT_W(COUNT_W)
+  ) u_rank_valid (
+      .cand      (lk_cand_valid),
+      .pick_table(lk_pick_table),
+      .count     (lk_valid_count),
+      .pick_vec  (lk_valid_vic)
+  );
+
+  bslc_sctl_dec_rank #(
+      .N      (BANKS),
+      .COUNT_W(COUNT_W)
+  ) u_rank_own (
+      .cand      (lk_cand_own),
+      .pick_table(lk_pick_table),
+      .count     (lk_own_count),
+      .pick_vec  (lk_own_vic)
+  );
+
+  bslc_sctl_dec_rank #(
+      .N      (BANKS),
+      .COUNT_W(COUNT_W)
+  ) u_rank_move (
+      .cand      (lk_move_pool),
+      .pick_table(lk_pick_table),
+      .count     (lk_move_count),
+      .pick_vec  (lk_move_vic)
+  );
+
+  wire [BANKS-1:0] lk_vic_vec_c = lk_move ? lk_move_vic : lk_use_own_c ? lk_own_vic : lk_valid_vic;
+
+  assign lk_vic_any = lk_move ? |lk_move_pool : lk_use_own_c ? |lk_cand_own : |lk_cand_valid;
+  assign lk_vic_vec = lk_vic_vec_c;
 
   // A victim whose data entry an MSHR is about to evict must not be reused,
   // because the entry would get two owners. The held vector comes from a
