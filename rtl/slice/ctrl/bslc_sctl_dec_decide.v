@@ -528,8 +528,10 @@ module bslc_sctl_dec_decide #(
   reg lk_cap_abandon;
   reg lk_move_ok;
   reg lk_trk_write;
+  reg lk_fill_reach;
 
   always @* begin
+    lk_fill_reach   = 1'b0;
     lk_act_retry    = 1'b0;
     lk_act_squash   = 1'b0;
     lk_hold_kind    = SCTL_HOLD_NONE;
@@ -707,26 +709,6 @@ module bslc_sctl_dec_decide #(
       lk_hold_kind = SCTL_HOLD_TRK_FREE;
       lk_hold_idx  = {6'd0, lk_trk_loc_holder};
       lk_hold_gen  = trk_gen_pad[2*lk_trk_loc_holder+:2];
-    end else if (!lk_hit && lk_alloc && !lk_has_fill && !lk_err_miss) begin
-      // NO CANDIDATE
-      // An invalid tag without a ready draw, or a victim whose entry is held,
-      // replays at once and draws again. Otherwise the op waits for a holder
-      // of a candidate, or for the stopped row.
-      lk_act_retry = 1'b1;
-      if (lk_fill_inv || lk_vic_any) begin
-        lk_hold_kind = SCTL_HOLD_NONE;
-      end else if (mshr_loc_lock_s7 != {BANKS{1'b0}}) begin
-        lk_hold_kind = SCTL_HOLD_MSHR;
-        lk_hold_idx  = {5'd0, lk_loc_holder};
-        lk_hold_gen  = mshr_gen[2*lk_loc_holder+:2];
-      end else if (trk_loc_match_s7 != {TRACKERS{1'b0}}) begin
-        lk_hold_kind = SCTL_HOLD_TRK_FREE;
-        lk_hold_idx  = {6'd0, lk_trk_loc_holder};
-        lk_hold_gen  = trk_gen_pad[2*lk_trk_loc_holder+:2];
-      end else if (lk_any_unlocked) begin
-        lk_hold_kind = SCTL_HOLD_ROW;
-        lk_hold_idx  = stop_row_s7;
-      end
     end else if (lk_err_miss) begin
       // POISONED LINE OR LOST DATA
       lk_ev_miss = 1'b1;
@@ -767,6 +749,7 @@ module bslc_sctl_dec_decide #(
       end
     end else if (lk_alloc) begin
       // ALLOCATING MISS
+      lk_fill_reach   = 1'b1;
       lk_ev_miss      = 1'b1;
       lk_poison_clear = lk_poisoned;
       lk_mshr_install = 1'b1;
@@ -833,17 +816,60 @@ module bslc_sctl_dec_decide #(
             make_q(1'b1, SCTL_DOP_WR_AROUND, {FPTR_W{1'b0}}, 6'd0, lk_tag, 1'b0, lk_part, Q_LOCK);
       end
     end
+
+    // NO CANDIDATE
+    // Tested after the chain and not in it, because the victim draw arrives
+    // last. An allocating miss without a candidate drops what the chain
+    // built. An invalid tag without a ready draw, or a victim whose entry is
+    // held, replays at once and draws again. Otherwise the op waits for a
+    // holder of a candidate, or for the stopped row.
+    if (lk_fill_reach && !lk_has_fill) begin
+      lk_ev_miss      = 1'b0;
+      lk_poison_clear = 1'b0;
+      lk_mshr_install = 1'b0;
+      lk_op_we        = {BANKS{1'b0}};
+      lk_rp_waddr     = lk_pick_fptr;
+      lk_draw_use     = 1'b0;
+      lk_q1_valid     = 1'b0;
+      lk_q1           = {SCTL_Q_W{1'b0}};
+      lk_mshr_alloc   = 1'b0;
+      lk_mshr_evict   = 1'b0;
+      lk_q2_valid     = 1'b0;
+      lk_q2           = {SCTL_Q_W{1'b0}};
+      lk_rp_we        = 1'b0;
+      lk_act_retry    = 1'b1;
+      if (lk_fill_inv || lk_vic_any) begin
+        lk_hold_kind = SCTL_HOLD_NONE;
+      end else if (mshr_loc_lock_s7 != {BANKS{1'b0}}) begin
+        lk_hold_kind = SCTL_HOLD_MSHR;
+        lk_hold_idx  = {5'd0, lk_loc_holder};
+        lk_hold_gen  = mshr_gen[2*lk_loc_holder+:2];
+      end else if (trk_loc_match_s7 != {TRACKERS{1'b0}}) begin
+        lk_hold_kind = SCTL_HOLD_TRK_FREE;
+        lk_hold_idx  = {6'd0, lk_trk_loc_holder};
+        lk_hold_gen  = trk_gen_pad[2*lk_trk_loc_holder+:2];
+      end else if (lk_any_unlocked) begin
+        lk_hold_kind = SCTL_HOLD_ROW;
+        lk_hold_idx  = stop_row_s7;
+      end
+    end
   end
 
   // BANK ENTRIES
   // Each bank gets the entry the op would write there, worked out without
   // the picks where it can be, so mostly the write enables wait for them.
   // Banks that are not written keep the stored entry, which a capture takes.
+  // A fill into a victim takes the victim's own data entry, so each bank
+  // uses its stored pointer. Only the picked bank is written, and the
+  // pointer picked across the banks stays off this path.
   reg [BANKS*TE_W-1:0] lk_bank_entry;
   reg [   BANKS-1:0] lk_bank_epoch;
+  reg [  FPTR_W-1:0] lk_bank_fill_fptr;
   always @* begin
     for (b = 0; b < BANKS; b = b + 1) begin
       lk_bank_epoch[b] = (b < WAYS) ? lk_epoch_s7[0] : lk_epoch_s7[1];
+      lk_bank_fill_fptr = lk_fill_inv ? lk_draw_fptr :
+          lk_ent[TE_W*b+BSLC_TE_FPTR_LSB+:FPTR_W];
       if (lk_evict) begin
         lk_bank_entry[TE_W*b+:TE_W] = lk_rp_double ? {lk_draw_fptr, lk_own_fields} : {TE_W{1'b0}};
       end else if (lk_inval || (lk_move && (b[4:0] == lk_trk))) begin
@@ -861,7 +887,7 @@ module bslc_sctl_dec_decide #(
         lk_bank_entry[TE_W*b+:TE_W] = lk_ent[TE_W*b+:TE_W] | lk_dirty_bit;
       end else begin
         lk_bank_entry[TE_W*b+:TE_W] =
-            make_entry(1'b1, lk_write, lk_bank_epoch[b], lk_part, lk_tag, lk_fill_fptr);
+            make_entry(1'b1, lk_write, lk_bank_epoch[b], lk_part, lk_tag, lk_bank_fill_fptr);
       end
     end
   end
