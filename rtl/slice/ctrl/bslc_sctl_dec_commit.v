@@ -181,9 +181,23 @@ module bslc_sctl_dec_commit #(
   wire                lk_any_double = |lk_ecc_double_s7;
 
   // The lowest failing bank is reported, uncorrectable ones first, and its
-  // fields are picked with the one-hot vector.
-  wire    [BANKS-1:0] lk_ecc_src = lk_any_double ? lk_ecc_double_s7 : lk_ecc_single_s7;
-  wire    [BANKS-1:0] lk_ecc_pick = lk_ecc_src & (~lk_ecc_src + {{(BANKS - 1) {1'b0}}, 1'b1});
+  // fields are picked with the one-hot vector. The lowest bank of each kind
+  // is found apart, with a prefix OR rather than a carry chain, so the late
+  // uncorrectable flag only selects between two one-hot vectors.
+  reg     [BANKS-1:0] lk_below_mask;
+  reg     [BANKS-1:0] lk_double_below;
+  reg     [BANKS-1:0] lk_single_below;
+  always @* begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      lk_below_mask      = ~({BANKS{1'b1}} << b);
+      lk_double_below[b] = |(lk_ecc_double_s7 & lk_below_mask);
+      lk_single_below[b] = |(lk_ecc_single_s7 & lk_below_mask);
+    end
+  end
+
+  wire    [BANKS-1:0] lk_double_pick = lk_ecc_double_s7 & ~lk_double_below;
+  wire    [BANKS-1:0] lk_single_pick = lk_ecc_single_s7 & ~lk_single_below;
+  wire    [BANKS-1:0] lk_ecc_pick = lk_any_double ? lk_double_pick : lk_single_pick;
 
   reg     [      4:0] lk_ecc_bank;
   reg     [ROW_W-1:0] lk_ecc_row;
