@@ -446,11 +446,13 @@ These are computed side by side at S7 (BU-8):
 
 * 24 raw compares of valid, tag and epoch, and the hit entry with its
   forward pointer through a one-hot AND-OR;
-* two popcounts of the invalid unlocked tags, one per skew, and a way draw
-  in each skew from the same random byte, so the skew compare and the tie
-  bit only select between two finished draws;
-* one victim draw over the 24 banks, for a fallback, an over-cap fill or a
-  destination pass;
+* a way draw in each skew over its invalid unlocked tags, from the same
+  random byte, so the skew compare and the tie bit only select between two
+  finished draws;
+* three victim draws over the 24 banks, one per pool (every unlocked valid
+  tag for a fallback, the partition's own tags for an over-cap fill, and the
+  destination pool of a move), so the late choice of pool only selects a
+  finished draw;
 * the owner check of an evict pass, 24 compares of the forward pointers with
   the pass's data entry, masked by the one bank that the pointer names;
 * the held-entry vector, which marks the banks whose forward pointer an MSHR
@@ -458,6 +460,15 @@ These are computed side by side at S7 (BU-8):
   compare on the tag register, so it is applied after the draw: a drawn
   victim that it marks is not used and the op replays to draw again, and a
   capture that would take a marked tag is abandoned (LE-4).
+
+Each draw counts its candidates one-hot in groups of four and sums the
+group counts with AND-OR terms, so no carry chain lies on the path. The rank
+that the random byte picks among ``k`` candidates, ``floor(r * k / 256)``, is
+read from a table built from ``r`` alone beside the counts, and a candidate is
+drawn when its rank equals the entry of its pool's count. Whether an
+allocating miss has a usable candidate is tested after the rest of the
+decision, because the draw is the last input to settle. A miss without one
+replays.
 
 Line and location locks are compared at S6 and registered, as in the skewed
 build. The forward pointer of a hit exists only in the tag register, so its
@@ -1202,7 +1213,7 @@ The clock period is 3.125 ns. The IDF uses XOR, rotations and a 4-bit S-box
 and no adder, over three registered stages, following the pipelined IDF of
 the reference study (Section III-B, IDF Integration). The wide points of
 the slice are S7 (tag compare over 16 or 24 banks, victim choice and, in
-the decoupled build, a popcount and a random pick in parallel) and the lock
+the decoupled build, the rank networks of the fill and victim draws) and the lock
 comparisons at S6, whose results are registered for S7. Full-size synthesis
 times the whole design. The layout run takes one slice at 128 rows per bank
 (128 KiB) with the ASAP7 SRAM macros.
