@@ -449,10 +449,11 @@ These are computed side by side at S7 (BU-8):
 * a way draw in each skew over its invalid unlocked tags, from the same
   random byte, so the skew compare and the tie bit only select between two
   finished draws;
-* three victim draws over the 24 banks, one per pool (every unlocked valid
-  tag for a fallback, the partition's own tags for an over-cap fill, and the
-  destination pool of a move), so the late choice of pool only selects a
-  finished draw;
+* five victim draws over the 24 banks, one per pool, so the late choice of
+  pool only selects a finished draw. The pools are every unlocked valid tag
+  for a fallback, the partition's own tags for an over-cap fill, and for a
+  move the invalid locations in new-key rows, all invalid locations and
+  every location that it may use;
 * the owner check of an evict pass, 24 compares of the forward pointers with
   the pass's data entry, masked by the one bank that the pointer names;
 * the held-entry vector, which marks the banks whose forward pointer an MSHR

@@ -236,17 +236,19 @@ module bslc_sctl_dec_lookup #(
   wire [BANKS-1:0] lk_dest = lk_unlocked & ~lk_move_bank;
   wire [BANKS-1:0] lk_dest_inv = lk_dest & ~lk_valid_c;
   wire [BANKS-1:0] lk_dest_new = lk_dest_inv & lk_new_row;
-  wire [BANKS-1:0] lk_move_pool = (|lk_dest_new) ? lk_dest_new :
-      (|lk_dest_inv) ? lk_dest_inv : lk_dest;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [COUNT_W-1:0] lk_valid_count;
   wire [COUNT_W-1:0] lk_own_count;
-  wire [COUNT_W-1:0] lk_move_count;
+  wire [COUNT_W-1:0] lk_new_count;
+  wire [COUNT_W-1:0] lk_inv_count;
+  wire [COUNT_W-1:0] lk_dest_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [  BANKS-1:0] lk_valid_vic;
   wire [  BANKS-1:0] lk_own_vic;
-  wire [  BANKS-1:0] lk_move_vic;
+  wire [  BANKS-1:0] lk_new_vic;
+  wire [  BANKS-1:0] lk_inv_vic;
+  wire [  BANKS-1:0] lk_dest_vic;
 
   bslc_sctl_dec_rank #(
       .N      (BANKS),
@@ -271,16 +273,38 @@ module bslc_sctl_dec_lookup #(
   bslc_sctl_dec_rank #(
       .N      (BANKS),
       .COUNT_W(COUNT_W)
-  ) u_rank_move (
-      .cand      (lk_move_pool),
+  ) u_rank_new (
+      .cand      (lk_dest_new),
       .pick_table(lk_pick_table),
-      .count     (lk_move_count),
-      .pick_vec  (lk_move_vic)
+      .count     (lk_new_count),
+      .pick_vec  (lk_new_vic)
   );
 
+  bslc_sctl_dec_rank #(
+      .N      (BANKS),
+      .COUNT_W(COUNT_W)
+  ) u_rank_inv (
+      .cand      (lk_dest_inv),
+      .pick_table(lk_pick_table),
+      .count     (lk_inv_count),
+      .pick_vec  (lk_inv_vic)
+  );
+
+  bslc_sctl_dec_rank #(
+      .N      (BANKS),
+      .COUNT_W(COUNT_W)
+  ) u_rank_dest (
+      .cand      (lk_dest),
+      .pick_table(lk_pick_table),
+      .count     (lk_dest_count),
+      .pick_vec  (lk_dest_vic)
+  );
+
+  wire [BANKS-1:0] lk_move_vic = (|lk_dest_new) ? lk_new_vic :
+      (|lk_dest_inv) ? lk_inv_vic : lk_dest_vic;
   wire [BANKS-1:0] lk_vic_vec_c = lk_move ? lk_move_vic : lk_use_own_c ? lk_own_vic : lk_valid_vic;
 
-  assign lk_vic_any = lk_move ? |lk_move_pool : lk_use_own_c ? |lk_cand_own : |lk_cand_valid;
+  assign lk_vic_any = lk_move ? |lk_dest : lk_use_own_c ? |lk_cand_own : |lk_cand_valid;
   assign lk_vic_vec = lk_vic_vec_c;
 
   // A victim whose data entry an MSHR is about to evict must not be reused,
