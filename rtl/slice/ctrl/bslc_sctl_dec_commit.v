@@ -168,6 +168,7 @@ module bslc_sctl_dec_commit #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BANKS = SCTL_DEC_BANKS;
+  localparam WAYS = BSLC_DEC_WAYS;
   localparam TE_W = BSLC_TE_W_DEC;
 
   integer             b;
@@ -197,25 +198,42 @@ module bslc_sctl_dec_commit #(
 
   wire    [BANKS-1:0] lk_double_pick = lk_ecc_double_s7 & ~lk_double_below;
   wire    [BANKS-1:0] lk_single_pick = lk_ecc_single_s7 & ~lk_single_below;
-  wire    [BANKS-1:0] lk_ecc_pick = lk_any_double ? lk_double_pick : lk_single_pick;
-
-  reg     [      4:0] lk_ecc_bank;
-  reg     [ROW_W-1:0] lk_ecc_row;
-  reg     [      6:0] lk_ecc_syndrome;
-  reg     [     31:0] lk_ecc_tag;
+  // Both picks read out their fields, and the uncorrectable flag selects
+  // between the two results. Banks of a skew share its row, so the row
+  // needs only the skew of the pick.
+  reg [4:0] lk_double_bank;
+  reg [4:0] lk_single_bank;
+  reg [6:0] lk_double_syndrome;
+  reg [6:0] lk_single_syndrome;
+  reg [31:0] lk_double_tag;
+  reg [31:0] lk_single_tag;
   always @* begin
-    lk_ecc_bank     = 5'd0;
-    lk_ecc_row      = {ROW_W{1'b0}};
-    lk_ecc_syndrome = 7'd0;
-    lk_ecc_tag      = 32'd0;
+    lk_double_bank     = 5'd0;
+    lk_single_bank     = 5'd0;
+    lk_double_syndrome = 7'd0;
+    lk_single_syndrome = 7'd0;
+    lk_double_tag      = 32'd0;
+    lk_single_tag      = 32'd0;
     for (b = 0; b < BANKS; b = b + 1) begin
-      lk_ecc_bank = lk_ecc_bank | ({5{lk_ecc_pick[b]}} & b[4:0]);
-      lk_ecc_row = lk_ecc_row | ({ROW_W{lk_ecc_pick[b]}} & lk_bank_rows_s7[ROW_W*b+:ROW_W]);
-      lk_ecc_syndrome = lk_ecc_syndrome | ({7{lk_ecc_pick[b]}} & lk_syndrome_s7[7*b+:7]);
-      lk_ecc_tag = lk_ecc_tag |
-          ({32{lk_ecc_pick[b]}} & lk_corr_s7[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W]);
+      lk_double_bank = lk_double_bank | ({5{lk_double_pick[b]}} & b[4:0]);
+      lk_single_bank = lk_single_bank | ({5{lk_single_pick[b]}} & b[4:0]);
+      lk_double_syndrome = lk_double_syndrome | ({7{lk_double_pick[b]}} & lk_syndrome_s7[7*b+:7]);
+      lk_single_syndrome = lk_single_syndrome | ({7{lk_single_pick[b]}} & lk_syndrome_s7[7*b+:7]);
+      lk_double_tag = lk_double_tag |
+          ({32{lk_double_pick[b]}} & lk_corr_s7[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W]);
+      lk_single_tag = lk_single_tag |
+          ({32{lk_single_pick[b]}} & lk_corr_s7[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W]);
     end
   end
+
+  wire lk_double_skew1 = |lk_double_pick[BANKS-1:WAYS];
+  wire lk_single_skew1 = |lk_single_pick[BANKS-1:WAYS];
+  wire lk_ecc_skew1 = lk_any_double ? lk_double_skew1 : lk_single_skew1;
+  wire [4:0] lk_ecc_bank = lk_any_double ? lk_double_bank : lk_single_bank;
+  wire [ROW_W-1:0] lk_ecc_row = lk_ecc_skew1 ? lk_bank_rows_s7[ROW_W*WAYS+:ROW_W] :
+      lk_bank_rows_s7[ROW_W-1:0];
+  wire [6:0] lk_ecc_syndrome = lk_any_double ? lk_double_syndrome : lk_single_syndrome;
+  wire [31:0] lk_ecc_tag = lk_any_double ? lk_double_tag : lk_single_tag;
 
   // RESOURCE USE
   // Demands and replays hold an MSHR, a writeback tracker and two queue
