@@ -1,1 +1,2 @@
 dv/checkers/bslc_sctl_chk.sv
+dv/checkers/bslc_sctl_excl_chk.sv

@@ -7,3 +7,5 @@ dv/checkers/bslc_sdat_chk.sv
 dv/checkers/bslc_keyctl_chk.sv
 dv/checkers/bslc_regs_chk.sv
 dv/checkers/bslc_regs_mnt_chk.sv
+dv/checkers/bslc_sctl_resid_chk.sv
+dv/checkers/bslc_sctl_dopq_chk.sv
