@@ -9,3 +9,4 @@ dv/checkers/bslc_regs_chk.sv
 dv/checkers/bslc_regs_mnt_chk.sv
 dv/checkers/bslc_sctl_resid_chk.sv
 dv/checkers/bslc_sctl_dopq_chk.sv
+dv/checkers/bslc_sctl_env_chk.sv
