@@ -17,7 +17,7 @@ BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
 .PHONY: all lint test elab perf verilator idf-vectors idf-check regmap regmap-check clean synth \
-  synth-slice synth-decoupled pnr
+  synth-slice synth-decoupled pnr formal
 
 all: lint test elab
 
@@ -75,6 +75,9 @@ elab-%:
 # PROTOCOL MODELS, OUTSIDE CI
 MODEL_BUILD = $(BUILD_DIR)/model
 include model/model.mk
+
+# FORMAL PROOFS AT SMALL SIZES
+include dv/formal/formal.mk
 
 # GENERATED IDF VECTORS
 idf-vectors:

@@ -1,0 +1,308 @@
+module bslc_fv_sctl #(
+    parameter int ROWS        = 2,
+    parameter int MSHRS       = 2,
+    parameter int WBTS        = 2,
+    parameter int RETRY_DEPTH = 2
+) (
+    input logic clk,
+
+    // key port and the other slices
+    input logic         key_valid,
+    input logic [127:0] key_data,
+    input logic         cfg_rekey_en,
+    input logic [  2:0] other_init_done,
+    input logic [  2:0] other_reloc_done,
+
+    // crossbar
+    input logic        xsl_req_valid,
+    input logic [47:0] xsl_req,
+    input logic        xsl_wfull,
+    input logic [ 4:0] sdat_in_wslot,
+
+    // configuration
+    input logic [     15:0] cfg_reloc_period,
+    input logic [16*15-1:0] cfg_part_cap_slice,
+    input logic             cfg_loss_clear,
+
+    // data side
+    input logic               sdat_dop_credit,
+    input logic               sdat_mshr_done,
+    input logic [        5:0] sdat_mshr_done_idx,
+    input logic [        1:0] sdat_mshr_done_resp,
+    input logic               sdat_wbt_credit,
+    input logic [   WBTS-1:0] sdat_wbt_valid,
+    input logic [WBTS*32-1:0] sdat_wbt_tag,
+    input logic               sdat_poison_add,
+    input logic [       31:0] sdat_poison_tag,
+    input logic               sdat_victim_retire,
+    input logic               sdat_reloc_done,
+    input logic [        3:0] sdat_reloc_done_idx
+);
+
+  `include "bslc_cfg.vh"
+  `include "bslc_req.vh"
+  `include "bslc_sctl_defs.vh"
+
+  // RESET
+  // One reset at the start of every trace.
+  logic rst_n = 1'b0;
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // KEY CONTROL
+  logic         kc_key_valid;
+  logic         kc_key_slot;
+  logic [127:0] kc_key;
+  logic         kc_epoch;
+  logic         kc_trans_active;
+  logic         blk_init_done;
+  logic         sl_init_done;
+  logic         sl_reloc_done;
+  logic [ 31:0] kc_epoch_count;
+  logic         kc_epoch_done;
+  logic         key_ready;
+
+  bslc_keyctl u_keyctl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .key_valid      (key_valid),
+      .key_data       (key_data),
+      .key_ready      (key_ready),
+      .cfg_rekey_en   (cfg_rekey_en),
+      .sl_init_done   ({other_init_done, sl_init_done}),
+      .sl_reloc_done  ({other_reloc_done, sl_reloc_done}),
+      .kc_key_valid   (kc_key_valid),
+      .kc_key_slot    (kc_key_slot),
+      .kc_key         (kc_key),
+      .kc_epoch       (kc_epoch),
+      .kc_trans_active(kc_trans_active),
+      .kc_epoch_count (kc_epoch_count),
+      .kc_epoch_done  (kc_epoch_done),
+      .blk_init_done  (blk_init_done)
+  );
+
+  // SLICE CONTROL
+  logic        sl_req_credit;
+  logic        sctl_dop_valid;
+  logic [ 3:0] sctl_dop_kind;
+  logic [13:0] sctl_dop_loc;
+  logic [13:0] sctl_dop_loc2;
+  logic [ 3:0] sctl_dop_trk;
+  logic [ 4:0] sctl_dop_wslot;
+  logic [ 1:0] sctl_dop_port;
+  logic [ 6:0] sctl_dop_token;
+  logic [ 5:0] sctl_dop_mshr;
+  logic [31:0] sctl_dop_tag;
+  logic        sctl_dop_dirty;
+  logic [ 3:0] sctl_dop_part;
+  logic [ 1:0] sctl_dop_resp;
+  logic        sctl_dop_write;
+  logic        sctl_fetch_valid;
+  logic [ 5:0] sctl_fetch_mshr;
+  logic [31:0] sctl_fetch_tag;
+  logic [13:0] sctl_fetch_loc;
+  logic        sctl_fetch_install;
+  logic        sctl_fetch_fwd;
+  logic [ 1:0] sctl_fetch_port;
+  logic [ 6:0] sctl_fetch_token;
+  logic        sctl_fetch_merge;
+  logic [ 3:0] sctl_fetch_part;
+  logic        sctl_wbt_release;
+  logic [ 5:0] sctl_wbt_release_idx;
+  logic [10:0] sl_reloc_ptr;
+  logic        sl_reloc_busy;
+  logic        sl_loss;
+  logic        sl_mnt_done;
+
+`ifdef BSLC_DECOUPLED
+  localparam int BUILD = BSLC_BUILD_DECOUPLED;
+  bslc_sctl_dec #(
+`else
+  localparam int BUILD = BSLC_BUILD_SKEWED;
+  bslc_sctl #(
+`endif
+      .BUILD      (BUILD),
+      .ROWS       (ROWS),
+      .MSHRS      (MSHRS),
+      .WBTS       (WBTS),
+      .RETRY_DEPTH(RETRY_DEPTH)
+  ) u_sctl (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .xsl_req_valid          (xsl_req_valid),
+      .xsl_req                (xsl_req),
+      .xsl_wfull              (xsl_wfull),
+      .sdat_in_wslot          (sdat_in_wslot),
+      .sl_req_credit          (sl_req_credit),
+      .kc_key_valid           (kc_key_valid),
+      .kc_key_slot            (kc_key_slot),
+      .kc_key                 (kc_key),
+      .kc_epoch               (kc_epoch),
+      .kc_trans_active        (kc_trans_active),
+      .blk_init_done          (blk_init_done),
+      .sl_init_done           (sl_init_done),
+      .sl_reloc_done          (sl_reloc_done),
+      .sl_reloc_ptr           (sl_reloc_ptr),
+      .sl_reloc_busy          (sl_reloc_busy),
+      .sl_loss                (sl_loss),
+      .cfg_reloc_period       (cfg_reloc_period),
+      .cfg_part_cap_slice     (cfg_part_cap_slice),
+      .cfg_loss_clear         (cfg_loss_clear),
+      .sctl_dop_valid         (sctl_dop_valid),
+      .sctl_dop_kind          (sctl_dop_kind),
+      .sctl_dop_loc           (sctl_dop_loc),
+      .sctl_dop_loc2          (sctl_dop_loc2),
+      .sctl_dop_trk           (sctl_dop_trk),
+      .sctl_dop_wslot         (sctl_dop_wslot),
+      .sctl_dop_port          (sctl_dop_port),
+      .sctl_dop_token         (sctl_dop_token),
+      .sctl_dop_mshr          (sctl_dop_mshr),
+      .sctl_dop_tag           (sctl_dop_tag),
+      .sctl_dop_dirty         (sctl_dop_dirty),
+      .sctl_dop_part          (sctl_dop_part),
+      .sctl_dop_resp          (sctl_dop_resp),
+      .sctl_dop_write         (sctl_dop_write),
+      .sdat_dop_credit        (sdat_dop_credit),
+      .sctl_fetch_valid       (sctl_fetch_valid),
+      .sctl_fetch_mshr        (sctl_fetch_mshr),
+      .sctl_fetch_tag         (sctl_fetch_tag),
+      .sctl_fetch_loc         (sctl_fetch_loc),
+      .sctl_fetch_install     (sctl_fetch_install),
+      .sctl_fetch_fwd         (sctl_fetch_fwd),
+      .sctl_fetch_port        (sctl_fetch_port),
+      .sctl_fetch_token       (sctl_fetch_token),
+      .sctl_fetch_merge       (sctl_fetch_merge),
+      .sctl_fetch_part        (sctl_fetch_part),
+      .sdat_mshr_done         (sdat_mshr_done),
+      .sdat_mshr_done_idx     (sdat_mshr_done_idx),
+      .sdat_mshr_done_resp    (sdat_mshr_done_resp),
+      .sdat_wbt_credit        (sdat_wbt_credit),
+      .sdat_wbt_valid         (sdat_wbt_valid),
+      .sdat_wbt_tag           (sdat_wbt_tag),
+      .sdat_victim_retire     (sdat_victim_retire),
+      .sdat_poison_add        (sdat_poison_add),
+      .sdat_poison_tag        (sdat_poison_tag),
+      .sdat_reloc_done        (sdat_reloc_done),
+      .sdat_reloc_done_idx    (sdat_reloc_done_idx),
+      .sdat_wbt_redirty       ({WBTS{1'b0}}),
+      .sctl_wbt_release       (sctl_wbt_release),
+      .sctl_wbt_release_idx   (sctl_wbt_release_idx),
+      .sdat_mnt_wb_done       (1'b0),
+      .sdat_mnt_wb_keep       (1'b0),
+      .sdat_mnt_wb_tag        (32'd0),
+      .sdat_mnt_wb_drop       (1'b0),
+      .mnt_valid              (1'b0),
+      .mnt_op                 (2'd0),
+      .mnt_scope              (2'd0),
+      .mnt_part               (4'd0),
+      .mnt_lo                 (34'd0),
+      .mnt_hi                 (34'd0),
+      .sl_mnt_done            (sl_mnt_done),
+      .sctl_ev_hit_valid      (),
+      .sctl_ev_hit_part       (),
+      .sctl_ev_miss_valid     (),
+      .sctl_ev_miss_part      (),
+      .occ                    (),
+      .sctl_ev_tecc_valid     (),
+      .sctl_ev_tecc_uncorr    (),
+      .sctl_ev_tecc_array     (),
+      .sctl_ev_tecc_loc       (),
+      .sctl_ev_tecc_line_valid(),
+      .sctl_ev_tecc_line      (),
+      .sctl_ev_tecc_syndrome  (),
+      .sctl_ev_poison_ovf     ()
+  );
+
+  // ENVIRONMENT STATE
+  // The data side takes a writeback tracker for a victim read or a write
+  // around, and every victim read it is given retires later.
+  wire env_victim_read = sctl_dop_valid && sctl_dop_kind == SCTL_DOP_VICTIM_RD;
+  wire env_wbt_alloc = env_victim_read || (sctl_dop_valid && sctl_dop_kind == SCTL_DOP_WR_AROUND);
+
+  localparam int REQ_CREDITS = BSLC_SLICE_REQ_DEPTH;
+
+  logic [ 4:0] env_req_credits;
+  logic [ 5:0] env_dop_outstanding;
+  logic [ 6:0] env_wbt_used;
+  logic [ 6:0] env_victim_reads;
+  logic [63:0] env_fetched;  // a fetch left for this MSHR and its fill has not completed
+  logic [15:0] env_reloc_period_q;
+  logic [16*15-1:0] env_part_cap_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      env_req_credits     <= 5'(REQ_CREDITS);
+      env_dop_outstanding <= 6'd0;
+      env_wbt_used        <= 7'd0;
+      env_victim_reads    <= 7'd0;
+      env_fetched         <= 64'd0;
+    end else begin
+      env_req_credits <= env_req_credits - 5'(xsl_req_valid) + 5'(sl_req_credit);
+      env_dop_outstanding <= env_dop_outstanding + 6'(sctl_dop_valid) - 6'(sdat_dop_credit);
+      env_wbt_used <= env_wbt_used + 7'(env_wbt_alloc) - 7'(sdat_wbt_credit);
+      env_victim_reads <= env_victim_reads + 7'(env_victim_read) - 7'(sdat_victim_retire);
+      if (sdat_mshr_done) env_fetched[sdat_mshr_done_idx] <= 1'b0;
+      if (sctl_fetch_valid) env_fetched[sctl_fetch_mshr] <= 1'b1;
+    end
+    env_reloc_period_q <= cfg_reloc_period;
+    env_part_cap_q     <= cfg_part_cap_slice;
+  end
+
+  // ENVIRONMENT ASSUMPTIONS
+  // The crossbar sends only on a credit and only after block initialization,
+  // with a read or a write, and the full-line flag only on a write.
+  wire [1:0] env_req_op = xsl_req[BSLC_REQ_OP_LSB+:BSLC_REQ_OP_W];
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!xsl_req_valid || (env_req_credits != 5'd0 && blk_init_done));
+      assume (env_req_op == BSLC_OP_READ || env_req_op == BSLC_OP_WRITE);
+      assume (!xsl_wfull || env_req_op == BSLC_OP_WRITE);
+
+      // Four line addresses are enough to meet on every row, line and lock,
+      // and they keep the IDF inputs small.
+      assume (xsl_req[BSLC_REQ_TAG_LSB+2+:BSLC_TAG_W-2] == '0);
+
+      // The data side frees only queue entries it was given.
+      assume (!sdat_dop_credit || env_dop_outstanding != 6'd0);
+
+      // A fill completes only for an MSHR whose fetch it received.
+      assume (!sdat_mshr_done || (32'(sdat_mshr_done_idx) < MSHRS &&
+                                  env_fetched[sdat_mshr_done_idx]));
+
+      // The data side frees only trackers it took and retires only victim
+      // reads it was given.
+      assume (!sdat_wbt_credit || env_wbt_used != 7'd0);
+      assume (!sdat_victim_retire || env_victim_reads != 7'd0);
+
+`ifdef BSLC_DECOUPLED
+      // Nothing moves on the data side in this build.
+      assume (!sdat_reloc_done);
+`else
+      // A tracker is released only after its destination pass.
+      assume (!sdat_reloc_done || u_sctl.u_reloc.trk_moved_q[sdat_reloc_done_idx]);
+`endif
+    end
+  end
+
+  // Configuration is set before traffic and then held.
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assume (cfg_reloc_period == env_reloc_period_q);
+      assume (cfg_part_cap_slice == env_part_cap_q);
+    end
+  end
+
+  // REACH
+  // Run by the cover proof, so that a pass of the bounded proof within the
+  // same depth is known to include MSHRs, retries and a rekey.
+  always_comb begin
+    if (rst_n) begin
+      cover (u_sctl.u_mshr.mshr_valid_q != '0);
+      cover (&u_sctl.u_mshr.mshr_valid_q);
+      cover (u_sctl.sctl_retry_push_s8);
+      cover (u_sctl.sctl_take_replay);
+      cover (kc_trans_active);
+    end
+  end
+
+endmodule

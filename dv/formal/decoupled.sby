@@ -1,0 +1,30 @@
+[options]
+mode bmc
+multiclock off
+depth 22
+timeout 3600
+
+[engines]
+smtbmc --nopresat yices
+
+[script]
+read_slang -U SYNTHESIS -D FORMAL -f dv/formal/sctl_dec.f --top bslc_fv_sctl
+hierarchy -top bslc_fv_sctl
+proc
+flatten
+
+# Every other undefined bit, the free probes among them, is a free input.
+setundef -anyseq
+prep -top bslc_fv_sctl
+
+# A multiply driven net means that the model is not the RTL.
+check -assert
+
+# Small memories as flops, which the solver takes faster than arrays.
+memory_map
+opt -fast
+
+[files]
+rtl rtl
+dv/checkers dv/checkers
+dv/formal dv/formal
