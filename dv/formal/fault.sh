@@ -2,7 +2,9 @@
 # Applies a one-line fault to a copy of the design and runs one proof and,
 # if named, one test-list line on that copy.
 #   dv/formal/fault.sh FILE 'OLD TEXT' 'NEW TEXT' PROOF|- [TEST]
-# The copy is made in a new temporary folder, never in the worktree.
+# The copy is made in a new temporary folder, never in the worktree. A test
+# runs through SIM_TEMPLATE, as the test runner does (make formal-fault
+# sets it).
 set -u
 
 if [ $# -lt 4 ]; then
@@ -12,7 +14,7 @@ fi
 file=$1 old=$2 new=$3 proof=$4 test=${5:-}
 root=$(pwd)
 
-copy=$(mktemp -d /tmp/bslc_fault.XXXXXX)
+copy=$(mktemp -d -t bslc_fault.XXXXXX)
 cp -r rtl dv scripts "$copy"/
 cd "$copy" || exit 2
 
@@ -33,7 +35,7 @@ diff <(cd "$root" && cat "$file") "$file"
 # PROOF ON THE COPY, unless the proof is given as -
 proof_rc=0
 if [ "$proof" != - ]; then
-  TMPDIR=/tmp ${SBY:-sby} -f dv/formal/$proof.sby -d proof > proof.log 2>&1
+  ${SBY:-sby} -f dv/formal/$proof.sby -d proof > proof.log 2>&1
   proof_rc=$?
   grep -E "summary: (Elapsed clock|  failed|counterexample)|DONE" proof.log
 fi
@@ -46,8 +48,16 @@ if [ -n "$test" ]; then
     echo "fault: no test-list line $test"
     exit 2
   fi
+  if [ -z "${SIM_TEMPLATE:-}" ]; then
+    echo "fault: SIM_TEMPLATE is not set"
+    exit 2
+  fi
   read -r _ list top seed args <<<"$line"
-  ${SIM:-poppy} sim -f "$list" --top "$top" --seed "$seed" $args > test.log 2>&1
+  cmd=${SIM_TEMPLATE//\{list\}/$list}
+  cmd=${cmd//\{top\}/$top}
+  cmd=${cmd//\{seed\}/$seed}
+  cmd=${cmd//\{args\}/$args}
+  bash -c "$cmd" > test.log 2>&1
   test_rc=$?
   grep -m 3 -E "Error|error|FAILED|PASSED" test.log
 fi

@@ -7,7 +7,7 @@ SBY          ?= sby
 # skewed one, and the commit-order queue.
 FORMAL_PROOFS := skewed skewed-cover decoupled dopq
 
-.PHONY: formal formal-run $(addprefix formal-,$(FORMAL_PROOFS))
+.PHONY: formal formal-run formal-fault $(addprefix formal-,$(FORMAL_PROOFS))
 
 # Every proof runs, and the target fails when any of them did not end in
 # PASS: a counterexample, an engine error, a time-out or no status at all.
@@ -29,7 +29,7 @@ formal-run: $(addprefix formal-,$(FORMAL_PROOFS))
 
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@echo "formal: starting $*"; \
-	TMPDIR=/tmp $(SBY) -f $(FORMAL_SRC)/$*.sby -d $(FORMAL_BUILD)/$* > $(FORMAL_BUILD)/$*.log 2>&1; \
+	$(SBY) -f $(FORMAL_SRC)/$*.sby -d $(FORMAL_BUILD)/$* > $(FORMAL_BUILD)/$*.log 2>&1; \
 	status=$$?; \
 	if grep -q "multiple conflicting drivers" $(FORMAL_BUILD)/$*/model/design.log 2>/dev/null; then \
 	  echo "formal: $*: the model read from the RTL has multiply driven nets"; \
@@ -38,3 +38,12 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	grep -E "summary: (Elapsed clock|engine_|  failed|counterexample)" $(FORMAL_BUILD)/$*.log | \
 	  sed "s/^/formal: $*: /"; \
 	exit $$status
+
+# ONE-LINE FAULT ON A COPY
+# make formal-fault FAULT_FILE=rtl/... FAULT_OLD='text' FAULT_NEW='text' FAULT_PROOF=skewed FAULT_TEST=rnd
+FAULT_PROOF ?= -
+FAULT_TEST  ?=
+
+formal-fault:
+	SIM_TEMPLATE='$(SIM_TEMPLATE)' dv/formal/fault.sh '$(FAULT_FILE)' '$(FAULT_OLD)' '$(FAULT_NEW)' \
+	  '$(FAULT_PROOF)' $(FAULT_TEST)
