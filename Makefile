@@ -17,7 +17,7 @@ BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
 .PHONY: all lint test elab perf verilator idf-vectors idf-check regmap regmap-check clean synth \
-  synth-slice synth-decoupled synth-slice-decoupled pnr equiv equiv-synth equiv-route
+  synth-slice synth-decoupled synth-slice-decoupled pnr equiv equiv-synth equiv-route formal
 
 all: lint test elab
 
@@ -82,6 +82,9 @@ include dv/mutants/mutants.mk
 # GATE-LEVEL RUN OF THE REDUCED TOP, OUTSIDE CI
 .PHONY: gls gls-synth
 include dv/gls/gls.mk
+
+# FORMAL PROOFS AT SMALL SIZES
+include dv/formal/formal.mk
 
 # GENERATED IDF VECTORS
 idf-vectors:
