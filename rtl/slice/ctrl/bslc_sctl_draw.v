@@ -54,8 +54,10 @@ module bslc_sctl_draw #(
   // HOLD AT S8
   // Entries allocated by the op at S8 are in the holder tables only from the
   // next cycle, so the ready slots and the candidate are compared with them
-  // directly. Every input is an argument, so that @* sees it.
-  function held_at_s8;
+  // directly. Every input is an argument, so that @* sees it. The function is
+  // automatic because two always blocks call it, and a static copy would give
+  // their arguments one set of variables with two drivers in some readers.
+  function automatic held_at_s8;
     input [DENT_W-1:0] dent;
     input [1:0] hold_valid;
     input [2*DENT_W-1:0] hold_dent;
