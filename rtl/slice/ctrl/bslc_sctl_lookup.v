@@ -119,95 +119,144 @@ module bslc_sctl_lookup #(
   assign lk_hit_ent   = lk_ent[TE_W*lk_hit_way_c+:TE_W];
   assign lk_hit_row   = lk_rows_s7[ROW_W*lk_hit_way_c+:ROW_W];
 
-  // DEMAND CANDIDATES
-  // An over-cap partition replaces its own line when one is unlocked.
-  // Otherwise invalid unlocked ways come first, then any unlocked way. No
-  // demand fill goes to the stopped row.
+  // CANDIDATE POOLS
+  // A demand fill of an over-cap partition replaces its own line when one is
+  // unlocked, and otherwise takes an invalid unlocked way, then any unlocked
+  // way. No demand fill goes to the stopped row. A destination pass uses
+  // every bank but the source one, since a bank takes one tag write per cycle.
+  // It prefers an invalid location in a new-key row, because a line placed
+  // in an old-key row is captured again later, then any invalid location.
+  // The stopped row is allowed there, and no partition cap applies.
   wire [15:0] lk_unlocked = ~mshr_loc_lock_s7 & ~trk_loc_lock_s7 & ~mnt_loc_lock_s7;
-  wire [15:0] lk_cand = lk_unlocked & ~stop_vec_s7;
-  wire [15:0] lk_cand_own = lk_cand & lk_own;
-  wire [15:0] lk_cand_inv = lk_cand & ~lk_valid_c;
-  wire [15:0] lk_demand_pool = (over_cap_s7 && |lk_cand_own) ? lk_cand_own :
-      (|lk_cand_inv) ? lk_cand_inv : lk_cand;
-
-  // DESTINATION CANDIDATES
-  // Every bank but the source one, since a bank takes one tag write per
-  // cycle. An invalid location in a new-key row comes first, because a line
-  // placed in an old-key row is captured again later. The stopped row is
-  // allowed, and no partition cap applies.
   wire [15:0] lk_new_row = lk_epoch_s7 ^ {16{kc_epoch}};
-  wire [15:0] lk_dest = lk_unlocked & ~lk_move_bank;
-  wire [15:0] lk_dest_inv = lk_dest & ~lk_valid_c;
-  wire [15:0] lk_dest_new = lk_dest_inv & lk_new_row;
-  wire [15:0] lk_move_pool = (|lk_dest_new) ? lk_dest_new : (|lk_dest_inv) ? lk_dest_inv : lk_dest;
-
-  wire [15:0] lk_pool = lk_move ? lk_move_pool : lk_demand_pool;
+  wire [15:0] lk_base = lk_move ? (lk_unlocked & ~lk_move_bank) : (lk_unlocked & ~stop_vec_s7);
+  wire [15:0] lk_first_mask = lk_move ? (~lk_valid_c & lk_new_row) : lk_own;
+  wire [15:0] lk_pool_first = lk_base & lk_first_mask;
+  wire [15:0] lk_pool_inv = lk_base & ~lk_valid_c;
+  wire lk_take_first = |lk_pool_first && (lk_move || over_cap_s7);
+  wire lk_take_inv = !lk_take_first && |lk_pool_inv;
 
   // VICTIM DRAW
   // A random byte is scaled by the pool size, and the set bit of that rank is
-  // taken, so every candidate is drawn alike to within 1/256. The rank for
-  // every pool size comes from the registered byte while the tags are read,
-  // so the draw only selects it by the count.
-  reg [4:0] lk_pool_count;
-  reg [4:0] lk_rank;
-  reg [3:0] lk_vic_way_c;
-  reg [15:0] lk_vic_vec_c;
-  reg [5*17-1:0] lk_pick_table;
+  // taken, so every candidate is drawn alike to within 1/256. The three pools
+  // are drawn in parallel and the choice among them comes last, so the tag
+  // entries reach the rank compare through one AND only. The pool without a
+  // tag condition starts from registers alone.
+  reg [5*16-1:0] lk_pick_table;  // pool sizes 1 to 16
   // The low byte of the product is the fraction that the draw drops.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [12:0] lk_scaled;
   /* verilator lint_on UNUSEDSIGNAL */
   integer c;
   always @* begin
-    for (c = 0; c <= 16; c = c + 1) begin
+    for (c = 1; c <= 16; c = c + 1) begin
       lk_scaled = prng_bits * c[4:0];
-      lk_pick_table[5*c+:5] = lk_scaled[12:8];
+      lk_pick_table[5*(c-1)+:5] = lk_scaled[12:8];
     end
   end
 
-  // A pool of 16 is the only count with bit 4 set, so the read stays in the table.
-  wire [4:0] lk_pick = lk_pool_count[4] ? lk_pick_table[5*16+:5] :
-      lk_pick_table[5*lk_pool_count[3:0]+:5];
-  always @* begin
-    lk_pool_count = 5'd0;
-    for (b = 0; b < 16; b = b + 1) begin
-      lk_pool_count = lk_pool_count + {4'd0, lk_pool[b]};
+  function [2:0] count4;
+    input [3:0] bits;
+    begin
+      count4 = {2'd0, bits[0]} + {2'd0, bits[1]} + {2'd0, bits[2]} + {2'd0, bits[3]};
     end
-    lk_rank      = 5'd0;
+  endfunction
+
+  // Ranks are summed per group of four banks, so the prefix counts and the
+  // pool size come out of a tree of adders rather than one chain.
+  function [15:0] draw;
+    input [15:0] pool;
+    input [5*16-1:0] picks;
+    reg [11:0] group_count;
+    reg [19:0] group_base;
+    reg [4:0] size;
+    reg [4:0] pick;
+    reg [4:0] rank;
+    integer j;
+    integer o;
+    begin
+      draw = 16'd0;
+      for (j = 0; j < 4; j = j + 1) begin
+        group_count[3*j+:3] = count4(pool[4*j+:4]);
+      end
+      group_base[4:0] = 5'd0;
+      group_base[9:5] = {2'd0, group_count[2:0]};
+      group_base[14:10] = {2'd0, group_count[2:0]} + {2'd0, group_count[5:3]};
+      group_base[19:15] = group_base[14:10] + {2'd0, group_count[8:6]};
+      size = group_base[14:10] + ({2'd0, group_count[8:6]} + {2'd0, group_count[11:9]});
+      case (size)
+        5'd1:    pick = picks[5*0+:5];
+        5'd2:    pick = picks[5*1+:5];
+        5'd3:    pick = picks[5*2+:5];
+        5'd4:    pick = picks[5*3+:5];
+        5'd5:    pick = picks[5*4+:5];
+        5'd6:    pick = picks[5*5+:5];
+        5'd7:    pick = picks[5*6+:5];
+        5'd8:    pick = picks[5*7+:5];
+        5'd9:    pick = picks[5*8+:5];
+        5'd10:   pick = picks[5*9+:5];
+        5'd11:   pick = picks[5*10+:5];
+        5'd12:   pick = picks[5*11+:5];
+        5'd13:   pick = picks[5*12+:5];
+        5'd14:   pick = picks[5*13+:5];
+        5'd15:   pick = picks[5*14+:5];
+        5'd16:   pick = picks[5*15+:5];
+        default: pick = 5'd0;
+      endcase
+      for (j = 0; j < 4; j = j + 1) begin
+        for (o = 0; o < 4; o = o + 1) begin
+          rank = group_base[5*j+:5] + {2'd0, count4(pool[4*j+:4] & ((4'd1 << o) - 4'd1))};
+          draw[4*j+o] = pool[4*j+o] && (rank == pick);
+        end
+      end
+    end
+  endfunction
+
+  wire [15:0] lk_vic_first = draw(lk_pool_first, lk_pick_table);
+  wire [15:0] lk_vic_inv = draw(lk_pool_inv, lk_pick_table);
+  wire [15:0] lk_vic_any = draw(lk_base, lk_pick_table);
+  wire [15:0] lk_vic_vec_c = lk_take_first ? lk_vic_first : lk_take_inv ? lk_vic_inv : lk_vic_any;
+
+  reg [3:0] lk_vic_way_c;
+  always @* begin
     lk_vic_way_c = 4'd0;
     for (b = 0; b < 16; b = b + 1) begin
-      lk_vic_vec_c[b] = lk_pool[b] && (lk_rank == lk_pick);
       if (lk_vic_vec_c[b]) begin
-        lk_vic_way_c = b[3:0];
+        lk_vic_way_c = lk_vic_way_c | b[3:0];
       end
-      lk_rank = lk_rank + {4'd0, lk_pool[b]};
     end
   end
 
-  assign lk_has_victim = |lk_pool;
+  // Every pool lies inside the base, so a victim exists when the base has a bank.
+  assign lk_has_victim   = |lk_base;
   assign lk_any_unlocked = |lk_unlocked;
-  assign lk_vic_way    = lk_vic_way_c;
-  assign lk_vic_vec    = lk_vic_vec_c;
+  assign lk_vic_way      = lk_vic_way_c;
+  assign lk_vic_vec      = lk_vic_vec_c;
 
   // The victim's fields are picked with the one-hot vector, an AND-OR that
   // needs no encoded way.
   reg [ TE_W-1:0] lk_vic_ent_c;
   reg [ROW_W-1:0] lk_vic_row_c;
-  reg             lk_vic_dirty_c;
   always @* begin
-    lk_vic_ent_c   = {TE_W{1'b0}};
-    lk_vic_row_c   = {ROW_W{1'b0}};
-    lk_vic_dirty_c = 1'b0;
+    lk_vic_ent_c = {TE_W{1'b0}};
+    lk_vic_row_c = {ROW_W{1'b0}};
     for (b = 0; b < 16; b = b + 1) begin
       lk_vic_ent_c = lk_vic_ent_c | ({TE_W{lk_vic_vec_c[b]}} & lk_ent[TE_W*b+:TE_W]);
       lk_vic_row_c = lk_vic_row_c | ({ROW_W{lk_vic_vec_c[b]}} & lk_rows_s7[ROW_W*b+:ROW_W]);
-      lk_vic_dirty_c = lk_vic_dirty_c ||
-          (lk_vic_vec_c[b] && lk_valid_c[b] && lk_ent[TE_W*b+BSLC_TE_DIRTY_BIT]);
     end
   end
 
   assign lk_vic_ent   = lk_vic_ent_c;
   assign lk_vic_row   = lk_vic_row_c;
-  assign lk_vic_dirty = lk_vic_dirty_c;
+  // An invalid pool holds no dirty line, so only the other two are checked.
+  reg [15:0] lk_valid_dirty;
+  always @* begin
+    for (b = 0; b < 16; b = b + 1) begin
+      lk_valid_dirty[b] = lk_valid_c[b] && lk_ent[TE_W*b+BSLC_TE_DIRTY_BIT];
+    end
+  end
+
+  assign lk_vic_dirty = lk_take_first ? |(lk_vic_first & lk_valid_dirty) :
+      !lk_take_inv && |(lk_vic_any & lk_valid_dirty);
 
 endmodule
