@@ -411,6 +411,9 @@ module bslc_sctl_decide #(
   reg [        SCTL_Q_W-1:0] lk_q2;
   reg                        lk_poison_clear;
   reg                        lk_swap_wr;
+  reg                        lk_vic_use;  // the op writes the drawn victim
+  reg                        lk_q2_vic_loc;
+  reg                        lk_q2_vic_loc2;
 
   always @* begin
     lk_act_retry    = 1'b0;
@@ -429,6 +432,9 @@ module bslc_sctl_decide #(
     lk_q2           = {SCTL_Q_W{1'b0}};
     lk_poison_clear = 1'b0;
     lk_swap_wr      = 1'b0;
+    lk_vic_use      = 1'b0;
+    lk_q2_vic_loc   = 1'b0;
+    lk_q2_vic_loc2  = 1'b0;
 
     if (lk_inval) begin
       // FAILED-FILL INVALIDATE
@@ -453,18 +459,13 @@ module bslc_sctl_decide #(
       // the data side is told to read the source into the swap entry. A
       // pass without a candidate is sent again later by its tracker.
       if (lk_has_victim) begin
-        lk_op_we = lk_vic_vec | lk_move_bank;
-        if (lk_vic_dirty) begin
-          lk_q1_valid = 1'b1;
-          lk_q1 = make_q(1'b1, SCTL_DOP_VICTIM_RD, lk_vic_loc, 6'd0,
-                         lk_vic_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W], 1'b1,
-                         lk_vic_ent[BSLC_TE_PART_LSB+:BSLC_PART_W], Q_LOCK);
-        end
+        lk_op_we = lk_move_bank;
+        lk_vic_use = 1'b1;
         lk_q2_valid = 1'b1;
         lk_q2 = make_q(1'b1, SCTL_DOP_SWAP_RD, lk_src_loc, 6'd0, lk_tag, trk_dirty[lk_trk],
                        lk_part, Q_PLAIN);
         lk_q2[SCTL_Q_TRK_LSB+:4] = lk_trk;
-        lk_q2[SCTL_Q_LOC2_LSB+:14] = lk_vic_loc;
+        lk_q2_vic_loc2 = 1'b1;
       end
     end else if ((lk_src == SCTL_SRC_REPLAY) && retry_behind_waiting_s7) begin
       lk_act_squash = 1'b1;
@@ -539,28 +540,23 @@ module bslc_sctl_decide #(
       // ALLOCATING MISS
       lk_ev_miss = 1'b1;
       lk_poison_clear = lk_poisoned;
-      lk_op_we = lk_vic_vec;
-      if (lk_vic_dirty) begin
-        lk_q1_valid = 1'b1;
-        lk_q1 = make_q(1'b1, SCTL_DOP_VICTIM_RD, lk_vic_loc, 6'd0,
-                       lk_vic_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W], 1'b1,
-                       lk_vic_ent[BSLC_TE_PART_LSB+:BSLC_PART_W], Q_LOCK);
-      end
+      lk_vic_use = 1'b1;
       lk_q2_valid = 1'b1;
+      lk_q2_vic_loc = 1'b1;
       if (!lk_write) begin
         lk_mshr_alloc = 1'b1;
         lk_mshr_install = 1'b1;
-        lk_q2 = make_q(1'b0, SCTL_DOP_RD_HIT, lk_vic_loc, mshr_free_idx, lk_tag, 1'b0, lk_part,
+        lk_q2 = make_q(1'b0, SCTL_DOP_RD_HIT, 14'd0, mshr_free_idx, lk_tag, 1'b0, lk_part,
                        Q_READ_FILL);
       end else if (!lk_wfull) begin
         lk_mshr_alloc = 1'b1;
         lk_mshr_install = 1'b1;
-        lk_q2 = make_q(1'b1, SCTL_DOP_MSHR_LOAD, lk_vic_loc, mshr_free_idx, lk_tag, 1'b0,
-                       lk_part, Q_MERGE_FILL);
+        lk_q2 = make_q(1'b1, SCTL_DOP_MSHR_LOAD, 14'd0, mshr_free_idx, lk_tag, 1'b0, lk_part,
+                       Q_MERGE_FILL);
       end else begin
         // A full-line write miss needs no MSHR. Its victim read is queued ahead
         // of it and the data ops for one location run in commit order.
-        lk_q2 = make_q(1'b1, SCTL_DOP_WR_FULL, lk_vic_loc, 6'd0, lk_tag, 1'b0, lk_part, Q_PLAIN);
+        lk_q2 = make_q(1'b1, SCTL_DOP_WR_FULL, 14'd0, 6'd0, lk_tag, 1'b0, lk_part, Q_PLAIN);
       end
     end else begin
       // NON-ALLOCATING MISS
@@ -576,6 +572,20 @@ module bslc_sctl_decide #(
       end
     end
   end
+
+  // VICTIM MERGE
+  // The drawn victim arrives last, so its write enable, its victim read and
+  // its location in the main op join the decision here. Whether a victim
+  // read is queued, which needs the victim's dirty bit, is settled at S8.
+  wire [SCTL_Q_W-1:0] lk_vic_loc_q = {{(SCTL_Q_W - 14) {1'b0}}, lk_vic_loc};
+  wire [SCTL_Q_W-1:0] lk_vic_q1 = make_q(1'b1, SCTL_DOP_VICTIM_RD, lk_vic_loc, 6'd0,
+                                         lk_vic_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W], 1'b1,
+                                         lk_vic_ent[BSLC_TE_PART_LSB+:BSLC_PART_W], Q_LOCK);
+  wire [SCTL_Q_W-1:0] lk_q1_all = lk_vic_use ? lk_vic_q1 : lk_q1;
+  wire [SCTL_Q_W-1:0] lk_q2_all = lk_q2 |
+      ({SCTL_Q_W{lk_q2_vic_loc}} & (lk_vic_loc_q << SCTL_Q_LOC_LSB)) |
+      ({SCTL_Q_W{lk_q2_vic_loc2}} & (lk_vic_loc_q << SCTL_Q_LOC2_LSB));
+  wire [15:0] lk_op_we_all = lk_op_we | (lk_vic_use ? lk_vic_vec : 16'd0);
 
   // BANK ENTRIES
   // Each bank gets the entry the op would write there, worked out without
@@ -605,7 +615,7 @@ module bslc_sctl_decide #(
 
   // ERROR REPORT
   wire        lk_commit = !lk_act_retry && !lk_act_squash;
-  wire [15:0] lk_op_we_final = lk_commit ? lk_op_we : 16'd0;
+  wire [15:0] lk_op_we_final = lk_commit ? lk_op_we_all : 16'd0;
 
   reg  [ 3:0] lk_ecc_bank;
   reg         lk_ecc_any_double;
@@ -645,7 +655,7 @@ module bslc_sctl_decide #(
   wire lk_held_mshr = lk_demand || lk_replay;
   wire lk_held_data = lk_held_mshr || (lk_valid_s7 && lk_move) ||
       (lk_valid_s7 && lk_mnt && lk_ref[0]);
-  wire lk_q1_use = lk_commit && lk_q1_valid;
+  wire lk_q1_use = lk_commit && lk_q1_valid;  // a victim read is added at S8
   wire lk_q2_use = lk_commit && lk_q2_valid;
   wire lk_q2_dop = lk_q2_use && lk_q2[SCTL_Q_DOP_BIT];
   wire lk_wbt_use = (lk_q1_use && lk_q1[SCTL_Q_LOCK_BIT]) || (lk_q2_use && lk_q2[SCTL_Q_LOCK_BIT]);
@@ -654,6 +664,10 @@ module bslc_sctl_decide #(
   // The decision and the replay flag are registered apart. An op that read
   // an entry with a nonzero syndrome drops its decision at S8, writes the
   // repairs and goes round again, so the replay sees the corrected entries.
+  // Its own write enables are dropped here already, because the replay flag
+  // at S8 would otherwise fan out into the bank enables and the occupancy
+  // counters.
+  wire lk_ecc_any = |lk_ecc_err;
   reg                        dc_replay_q;
   reg [                 1:0] dc_act_q;
   reg                        dc_ev_hit_q;
@@ -664,6 +678,9 @@ module bslc_sctl_decide #(
   reg                        dc_pass_q;
   reg                        dc_q1_use_q;
   reg                        dc_q2_use_q;
+  reg                        dc_q2_dop_q;
+  reg                        dc_vic_q1_q;
+  reg                        dc_vic_dirty_q;
   reg                        dc_demand_q;
   reg                        dc_replay_src_q;
   reg                        dc_retry_q;
@@ -674,7 +691,6 @@ module bslc_sctl_decide #(
   reg                        dc_held_data_q;
   reg                        dc_mshr_used_q;
   reg                        dc_wbt_used_q;
-  reg [                 1:0] dc_dop_used_q;
   reg                        dc_capture_q;
   reg                        dc_move_q;
   reg                        dc_move_ok_q;
@@ -698,6 +714,9 @@ module bslc_sctl_decide #(
       dc_pass_q         <= 1'b0;
       dc_q1_use_q       <= 1'b0;
       dc_q2_use_q       <= 1'b0;
+      dc_q2_dop_q       <= 1'b0;
+      dc_vic_q1_q       <= 1'b0;
+      dc_vic_dirty_q    <= 1'b0;
       dc_demand_q       <= 1'b0;
       dc_replay_src_q   <= 1'b0;
       dc_retry_q        <= 1'b0;
@@ -708,7 +727,6 @@ module bslc_sctl_decide #(
       dc_held_data_q    <= 1'b0;
       dc_mshr_used_q    <= 1'b0;
       dc_wbt_used_q     <= 1'b0;
-      dc_dop_used_q     <= 2'd0;
       dc_capture_q      <= 1'b0;
       dc_move_q         <= 1'b0;
       dc_move_ok_q      <= 1'b0;
@@ -719,17 +737,20 @@ module bslc_sctl_decide #(
       dc_lock_q         <= 1'b0;
     end else begin
       sctl_valid_s8     <= lk_valid_s7;
-      sctl_ecc_valid_s8 <= lk_valid_s7 && |lk_ecc_err;
-      dc_replay_q       <= lk_valid_s7 && |lk_ecc_err && !lk_act_squash;
+      sctl_ecc_valid_s8 <= lk_valid_s7 && lk_ecc_any;
+      dc_replay_q       <= lk_valid_s7 && lk_ecc_any && !lk_act_squash;
       dc_act_q <= lk_act_squash ? SCTL_ACT_SQUASH : lk_act_retry ? SCTL_ACT_RETRY : SCTL_ACT_COMMIT;
       dc_ev_hit_q       <= lk_valid_s7 && lk_commit && lk_ev_hit;
       dc_ev_miss_q      <= lk_valid_s7 && lk_commit && lk_ev_miss;
-      dc_op_we_q        <= lk_valid_s7 ? lk_op_we_final : 16'd0;
+      dc_op_we_q        <= (lk_valid_s7 && !lk_ecc_any) ? lk_op_we_final : 16'd0;
       dc_err_q          <= lk_valid_s7 ? lk_ecc_err : 16'd0;
       dc_mshr_alloc_q   <= lk_valid_s7 && lk_commit && lk_mshr_alloc;
       dc_pass_q         <= lk_valid_s7 && lk_pass;
       dc_q1_use_q       <= lk_valid_s7 && lk_q1_use;
       dc_q2_use_q       <= lk_valid_s7 && lk_q2_use;
+      dc_q2_dop_q       <= lk_q2_dop;
+      dc_vic_q1_q       <= lk_valid_s7 && lk_commit && lk_vic_use;
+      dc_vic_dirty_q    <= lk_vic_dirty;
       dc_demand_q       <= lk_demand;
       dc_replay_src_q   <= lk_replay;
       dc_retry_q        <= lk_act_retry;
@@ -740,7 +761,6 @@ module bslc_sctl_decide #(
       dc_held_data_q    <= lk_held_data;
       dc_mshr_used_q    <= lk_commit && lk_mshr_alloc;
       dc_wbt_used_q     <= lk_wbt_use;
-      dc_dop_used_q     <= {1'b0, lk_q1_use} + {1'b0, lk_q2_dop};
       dc_capture_q      <= lk_valid_s7 && lk_capture;
       dc_move_q         <= lk_valid_s7 && lk_move;
       dc_move_ok_q      <= lk_has_victim;
@@ -753,18 +773,22 @@ module bslc_sctl_decide #(
   end
 
   // S8 ACTIONS
+  // A committed fill or move with a dirty victim queues the victim read.
   wire dc_keep = !dc_replay_q;
+  wire dc_vic_read = dc_vic_q1_q && dc_vic_dirty_q;
+  wire dc_q1_any = dc_q1_use_q || dc_vic_read;
+  wire [1:0] dc_dop_used = {1'b0, dc_q1_any} + {1'b0, dc_q2_dop_q};
 
   assign sctl_act_s8 = dc_replay_q ? SCTL_ACT_RETRY : dc_act_q;
   assign sctl_ev_hit_s8 = dc_keep && dc_ev_hit_q;
   assign sctl_ev_miss_s8 = dc_keep && dc_ev_miss_q;
-  assign sctl_tag_we_s8 = dc_replay_q ? dc_err_q : (dc_op_we_q | dc_err_q);
+  assign sctl_tag_we_s8 = dc_op_we_q | dc_err_q;
   assign sctl_mshr_alloc_s8 = dc_keep && dc_mshr_alloc_q;
   assign sctl_pass_release_s8 = dc_keep && dc_pass_q && !dc_retry_q;
   assign sctl_pass_again_s8 = dc_pass_q && (dc_replay_q || dc_retry_q);
   assign sctl_inval_release_s8 = dc_keep && dc_inval_q;
   assign sctl_inval_again_s8 = dc_replay_q && dc_inval_q;
-  assign sctl_q1_valid_s8 = dc_keep && dc_q1_use_q;
+  assign sctl_q1_valid_s8 = dc_keep && dc_q1_any;
   assign sctl_q2_valid_s8 = dc_keep && dc_q2_use_q;
   assign sctl_retry_push_s8 = (dc_demand_q || dc_replay_src_q) && (dc_retry_q || dc_replay_q);
   assign sctl_retry_new_s8 = dc_demand_q && (dc_retry_q || dc_replay_q);
@@ -772,8 +796,8 @@ module bslc_sctl_decide #(
   assign sctl_retry_leave_s8 = dc_keep && dc_replay_src_q && dc_commit_q;
   assign sctl_poison_clear_s8 = dc_keep && dc_poison_clear_q;
   assign sctl_mshr_ret_s8 = dc_held_mshr_q && !(dc_keep && dc_mshr_used_q);
-  assign sctl_wbt_ret_s8 = dc_held_data_q && !(dc_keep && dc_wbt_used_q);
-  assign sctl_dop_ret_s8 = !dc_held_data_q ? 2'd0 : dc_replay_q ? 2'd2 : (2'd2 - dc_dop_used_q);
+  assign sctl_wbt_ret_s8 = dc_held_data_q && !(dc_keep && (dc_wbt_used_q || dc_vic_read));
+  assign sctl_dop_ret_s8 = !dc_held_data_q ? 2'd0 : dc_replay_q ? 2'd2 : (2'd2 - dc_dop_used);
   assign sctl_retry_ret_s8 = dc_keep &&
       ((dc_demand_q && !dc_retry_q) || (dc_replay_src_q && dc_commit_q));
   assign sctl_cap_commit_s8 = dc_keep && dc_capture_q;
@@ -783,7 +807,7 @@ module bslc_sctl_decide #(
   assign sctl_swap_wr_s8 = dc_keep && dc_swap_wr_q;
   assign sctl_mnt_res_valid_s8 = dc_mnt_q;
   assign sctl_mnt_res_again_s8 = dc_replay_q || dc_retry_q;
-  assign sctl_mnt_res_wb_s8 = dc_keep && dc_mnt_q && dc_q1_use_q;
+  assign sctl_mnt_res_wb_s8 = dc_keep && dc_mnt_q && dc_q1_any;
   assign sctl_mnt_res_lock_s8 = dc_keep && dc_lock_q;
   assign sctl_wbt_release_s8 = dc_keep && dc_redirty_q && !dc_retry_q;
   assign sctl_wbt_again_s8 = dc_redirty_q && (dc_replay_q || dc_retry_q);
@@ -800,8 +824,8 @@ module bslc_sctl_decide #(
     sctl_mshr_way_s8       <= lk_vic_way;
     sctl_mshr_row_s8       <= lk_vic_row;
     sctl_mshr_install_s8   <= lk_mshr_install;
-    sctl_q1_s8             <= lk_q1 | lk_q_base;
-    sctl_q2_s8             <= lk_q2 | lk_q_base;
+    sctl_q1_s8             <= lk_q1_all | lk_q_base;
+    sctl_q2_s8             <= lk_q2_all | lk_q_base;
     sctl_retry_slot_s8     <= (lk_src == SCTL_SRC_REPLAY) ? lk_ref[4:0] : retry_free_slot;
     sctl_hold_idx_s8       <= lk_hold_idx;
     sctl_hold_gen_s8       <= lk_hold_gen;
