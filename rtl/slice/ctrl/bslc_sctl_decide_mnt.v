@@ -71,33 +71,42 @@ module bslc_sctl_decide_mnt #(
   wire [TE_W-1:0] mn_dirty_bit = {{(TE_W - 1) {1'b0}}, 1'b1} << BSLC_TE_DIRTY_BIT;
 
   // SCOPE OF EACH ENTRY
-  // The line address is rebuilt from the stored tag and this slice's number.
-  function [33:0] line_of;
+  // The line address is the stored tag above two bits folded from the tag
+  // and this slice's number. The range ends are compared on the tag and on
+  // the two low bits apart, so the fold runs beside the wide compares.
+  function [1:0] low_of;
     input [31:0] tag;
-    reg [1:0] low;
     integer k;
     begin
-      low = SLICE[1:0];
+      low_of = SLICE[1:0];
       for (k = 0; k < 16; k = k + 1) begin
-        low = low ^ tag[2*k+:2];
+        low_of = low_of ^ tag[2*k+:2];
       end
-      line_of = {tag, low};
     end
   endfunction
+
+  wire [31:0] mn_lo_tag = cur_lo[33:2];
+  wire [31:0] mn_hi_tag = cur_hi[33:2];
 
   reg [15:0] mn_in_scope;
   reg [15:0] mn_dirty;
   reg [15:0] mn_loc_locked;
-  reg [33:0] mn_line;
+  reg [31:0] mn_tag_b;
+  reg [ 1:0] mn_low_b;
+  reg        mn_above_lo;
+  reg        mn_below_hi;
   always @* begin
     for (b = 0; b < 16; b = b + 1) begin
-      mn_line = line_of(lk_ent[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W]);
+      mn_tag_b = lk_ent[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W];
+      mn_low_b = low_of(mn_tag_b);
+      mn_above_lo = (mn_tag_b > mn_lo_tag) || ((mn_tag_b == mn_lo_tag) && (mn_low_b >= cur_lo[1:0]));
+      mn_below_hi = (mn_tag_b < mn_hi_tag) || ((mn_tag_b == mn_hi_tag) && (mn_low_b <= cur_hi[1:0]));
       case (cur_scope)
         SCTL_MNT_PART:
         mn_in_scope[b] = lk_ent_valid[b] &&
             (lk_ent[TE_W*b+BSLC_TE_PART_LSB+:BSLC_PART_W] == cur_part);
         SCTL_MNT_ALL: mn_in_scope[b] = lk_ent_valid[b];
-        default: mn_in_scope[b] = lk_ent_valid[b] && (mn_line >= cur_lo) && (mn_line <= cur_hi);
+        default: mn_in_scope[b] = lk_ent_valid[b] && mn_above_lo && mn_below_hi;
       endcase
       mn_dirty[b] = lk_ent[TE_W*b+BSLC_TE_DIRTY_BIT];
       mn_loc_locked[b] = mshr_loc_lock_s7[b] || trk_loc_lock_s7[b];
