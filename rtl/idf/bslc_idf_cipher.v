@@ -115,16 +115,13 @@ module bslc_idf_cipher (
     end
   end
 
+  // The block registers load in every cycle and only the valid flags say
+  // what they hold. Enables would hang every block bit on the S0 grant and on
+  // the valid flags, which synthesis merges with the pipeline's own.
   always @(posedge clk) begin
-    if (in_valid) begin
-      idf_block_s1 <= two_rounds(in_block, idf_rk0, idf_rk1);
-    end
-    if (idf_valid_s1) begin
-      idf_block_s2 <= two_rounds(idf_block_s1, idf_rk2, idf_rk3);
-    end
-    if (idf_valid_s2) begin
-      idf_block_s3 <= two_rounds(idf_block_s2, idf_rk4, idf_rk5);
-    end
+    idf_block_s1 <= two_rounds(in_block, idf_rk0, idf_rk1);
+    idf_block_s2 <= two_rounds(idf_block_s1, idf_rk2, idf_rk3);
+    idf_block_s3 <= two_rounds(idf_block_s2, idf_rk4, idf_rk5);
   end
 
   assign out_valid = idf_valid_s3;
