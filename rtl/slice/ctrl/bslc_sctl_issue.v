@@ -183,16 +183,21 @@ module bslc_sctl_issue #(
   wire issue_mnt_urgent = mnt_req && (issue_mnt_wait_q == SCTL_MNT_URGENT[3:0]);
   wire issue_open = issue_run && !issue_pass_any && !issue_mnt_urgent;
 
+  // The op is chosen without the room check and the credits, so the
+  // in-flight count only reaches the grant and never the tag that enters the
+  // IDF. Whenever a choice is not taken for lack of room or credits, nothing
+  // below it in the order is taken either.
+  wire issue_demand_ready = !issue_in_empty && issue_credits && (issue_retry_avail_q != 6'd0);
+  wire issue_sel_mnt = mnt_req &&
+      (issue_mnt_urgent || (!retry_sel_valid && !reloc_req && issue_in_empty));
+  wire issue_sel_reloc = reloc_req && (issue_reloc_first || !issue_demand_ready);
+
   assign take_mshr_pass = issue_run && mshr_pass_req && (!issue_pass_evict || issue_data_credits);
   assign take_wbt_pass = issue_run && !mshr_pass_req && wbt_pass_req;
   assign take_replay = issue_open && retry_sel_valid && issue_credits;
-  assign take_demand = issue_open && !retry_sel_valid && !issue_reloc_first &&
-      !issue_in_empty && issue_credits && (issue_retry_avail_q != 6'd0);
-  assign take_reloc = issue_open && !retry_sel_valid && reloc_req &&
-      issue_reloc_credits && (issue_reloc_first || issue_in_empty ||
-                              !(issue_credits && (issue_retry_avail_q != 6'd0)));
-  assign take_mnt = issue_run && !issue_pass_any && mnt_req && issue_mnt_credits &&
-      (issue_mnt_urgent || (!retry_sel_valid && !reloc_req && issue_in_empty));
+  assign take_demand = issue_open && !retry_sel_valid && !issue_reloc_first && issue_demand_ready;
+  assign take_reloc = issue_open && !retry_sel_valid && issue_sel_reloc && issue_reloc_credits;
+  assign take_mnt = issue_run && !issue_pass_any && issue_sel_mnt && issue_mnt_credits;
   assign take_pass = take_mshr_pass || take_wbt_pass || take_mnt;
   assign take_any = take_pass || take_replay || take_demand || take_reloc;
 
@@ -224,7 +229,7 @@ module bslc_sctl_issue #(
       issue_op[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W]               = SCTL_PASS_REDIRTY;
       issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]               = wbt_pass_idx;
       issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W] = wbt_pass_line;
-    end else if (take_mnt) begin
+    end else if (issue_sel_mnt) begin
       // The reference bit tells S8 whether the op holds data credits.
       issue_op[SCTL_OP_SRC_LSB+:2]                           = SCTL_SRC_PASS;
       issue_op[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W]               = mnt_kind;
@@ -238,7 +243,7 @@ module bslc_sctl_issue #(
       issue_op[SCTL_OP_REQ_LSB+:BSLC_REQ_W]    = retry_sel_req;
       issue_op[SCTL_OP_WSLOT_LSB+:5]           = retry_sel_wslot;
       issue_op[SCTL_OP_WFULL_BIT]              = retry_sel_wfull;
-    end else if (take_reloc) begin
+    end else if (issue_sel_reloc) begin
       issue_op[SCTL_OP_SRC_LSB+:2]                             = SCTL_SRC_RELOC;
       issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]                 = {reloc_capture, issue_reloc_trk};
       issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W]   = reloc_tag;
