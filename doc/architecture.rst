@@ -414,13 +414,15 @@ The tag pipeline takes one operation per cycle.
      - Tag data usable. Parallel tag compare on the stored bits, hit
        vector, victim candidates and draw, poisoned-line check. The 16
        SECDED decoders run beside the decision and feed only the repair
-       write and a replay flag. An op that read any entry with a nonzero
-       syndrome drops its decision, writes the corrected or invalidated
-       entries and replays, so no path runs from the tag register through a
-       decoder into the decision.
+       write, a replay flag and the clear of the op's own write enables. An
+       op that read any entry with a nonzero syndrome drops its decision,
+       writes the corrected or invalidated entries and replays, so no path
+       runs from the tag register through a decoder into the decision.
    * - S8
      - Decide and commit: tag writes, reverse-pointer writes, MSHR and
-       tracker allocation, commit-order queue write, retry push.
+       tracker allocation, commit-order queue write, retry push. The
+       victim read of a dirty victim is added to the queue write here, from
+       the victim's registered dirty bit.
 
 The metadata read-modify-write loop runs RAM, register, logic, register, RAM.
 The wide compare of S7 and the decision of S8 never share a cycle with a RAM
@@ -1008,8 +1010,10 @@ passes is in ``bslc_sctl_decide_mnt``, beside the demand decision.
   would never run under that load. With relocation paused the transition
   could not end either.
 * Timing. The scope compare of the row pass rebuilds 16 line addresses and
-  compares each with both range ends at S7, beside the tag compare. Its
-  result only feeds the write enables registered for S8.
+  compares each with both range ends at S7, beside the tag compare. The
+  tag part and the two folded low bits are compared apart, so the fold runs
+  beside the wide compares. The result only feeds the write enables and the
+  pending mask registered for S8.
 
 In the decoupled build ``bslc_sctl_dec`` has the same engine, sized for 24
 banks with a 5-bit bank in the op's ``AUX`` field, and the decisions are in
@@ -1206,6 +1210,26 @@ the decoupled build, a popcount and a random pick in parallel) and the lock
 comparisons at S6, whose results are registered for S7. Full-size synthesis
 times the whole design. The layout run takes one slice at 128 rows per bank
 (128 KiB) with the ASAP7 SRAM macros.
+
+We arranged the skewed S7 and the S0 grant so that no wide result waits on
+another.
+
+* The victim is drawn from three pools in parallel: the preferred pool (the
+  partition's own lines, or invalid new-key rows for a move), the invalid
+  pool and every unlocked candidate. Each draw sums its ranks in groups of
+  four banks. The pool is chosen after the draws, and the last pool needs
+  only registered state (the locks and the stopped row or source bank).
+* The victim's write enable, its location and its victim read join the
+  decision after the priority chain. Whether the victim read is queued, and
+  the tracker and queue credits it takes, is settled at S8.
+* An op that read a tag error has its own write enables cleared at S7, so
+  the S8 replay flag does not fan out into the bank enables and the
+  occupancy counters. Each counter adds one signed change per commit.
+* S0 chooses its op without the room check and the credits. The grant
+  still needs both, and whenever a choice is held back for them nothing
+  below it is granted either, so the op of every grant is unchanged. The
+  IDF block registers load in every cycle and only the valid flags follow
+  the grant.
 
 Parameters
 ----------
