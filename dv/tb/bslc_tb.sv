@@ -472,6 +472,9 @@ module bslc_tb #(
     end
 
     // reverse pointers exist only in the decoupled build
+    // Guard the block by the file list's define as well, because Verilator
+    // resolves these references before it drops the generate branch.
+`ifdef BSLC_DECOUPLED
     if (BUILD == 1) begin : g_rptr
       always @(snap_ev) begin
         for (int d = 0; d < loop_depth; d++)
@@ -490,6 +493,7 @@ module bslc_tb #(
           u_dut.g_slice[gs].u_slice.u_sctl.u_rptr_ram.mem[d] = $urandom;
       end
     end
+`endif
   end
 
   task automatic snapshot();
