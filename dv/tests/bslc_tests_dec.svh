@@ -20,7 +20,7 @@ task automatic dec_only(string name);
 endtask
 
 // owners of the data entries of one slice in the last snapshot
-function automatic void dec_owners(int s, ref dec_owner_t own[int]);
+function automatic void dec_owners(int s, output dec_owner_t own[int]);
   own.delete();
   for (int b = 0; b < loop_banks; b++)
     for (int r = 0; r < loop_rows; r++) begin

@@ -408,7 +408,8 @@ task automatic mnt_round(int op, int scope, int traffic = 400);
     mnt_traffic(hot, own, part, scope == MNT_PART, traffic);
     begin
       wait_cycles(40);
-      mnt_run(r, mnt_limit, 0, scope == MNT_PART ? own : hot);
+      if (scope == MNT_PART) mnt_run(r, mnt_limit, 0, own);
+      else mnt_run(r, mnt_limit, 0, hot);
     end
   join
   wait_idle();
