@@ -17,7 +17,7 @@ BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
 .PHONY: all lint test elab perf verilator idf-vectors idf-check regmap regmap-check clean synth \
-  synth-slice synth-decoupled pnr
+  synth-slice synth-decoupled pnr coverage coverage-report coverage-annotate
 
 all: lint test elab
 
@@ -40,18 +40,22 @@ perf: tools-check
 	  scripts/run_tests.sh $(PERF_LIST)
 	@grep -h '^FIGURE' $(BUILD_DIR)/perf/*.log || { echo "no figure reported"; exit 1; }
 
-# THE TOP-LEVEL TESTS IN VERILATOR, OUTSIDE CI
+# THE TOP-LEVEL TESTS OF BOTH BUILDS IN VERILATOR, OUTSIDE CI
 # VERILATOR_TESTS names a subset, VERILATOR_COVERAGE=1 adds line coverage,
-# VERILATOR_OPT sets the C++ optimization level, VERILATOR_REUSE=1 keeps built tops
+# VERILATOR_OPT sets the C++ optimization level, VERILATOR_FLAGS adds
+# Verilator options, VERILATOR_REUSE=1 keeps built tops
 VERILATOR_TESTS    ?=
 VERILATOR_COVERAGE ?= 0
-VERILATOR_OPT      ?=
+VERILATOR_OPT      ?= -O0
+VERILATOR_FLAGS    ?= -O0
 VERILATOR_REUSE    ?= 0
 
 verilator:
 	VERILATOR=$(VERILATOR) VERILATOR_COVERAGE=$(VERILATOR_COVERAGE) TEST_LIST=$(TEST_LIST) \
-	  VERILATOR_OPT=$(VERILATOR_OPT) VERILATOR_REUSE=$(VERILATOR_REUSE) \
+	  VERILATOR_OPT=$(VERILATOR_OPT) VERILATOR_FLAGS='$(VERILATOR_FLAGS)' VERILATOR_REUSE=$(VERILATOR_REUSE) \
 	  dv/verilator/run.sh $(BUILD_DIR)/verilator $(VERILATOR_TESTS)
+
+include dv/coverage/coverage.mk
 
 # THE REGISTER HEADER AGAINST THE REGISTER MAP OF THE SPECIFICATION
 REGS_HEADER ?= sw/include/bslc_regs.h

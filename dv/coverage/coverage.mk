@@ -1,0 +1,26 @@
+# LINE AND BRANCH COVERAGE OF THE RTL, OUTSIDE CI
+# The Verilator runs of every top-level line of both builds, then the report.
+# COVERAGE_UNITS=1 adds the unit benches. The build options are those of
+# make verilator.
+COVERAGE_DIR   ?= $(BUILD_DIR)/coverage
+COVERAGE_MIN   ?= 90
+COVERAGE_UNITS ?= 0
+
+coverage:
+	@rc=0; \
+	VERILATOR=$(VERILATOR) VERILATOR_COVERAGE=1 VERILATOR_OPT=$(VERILATOR_OPT) \
+	  VERILATOR_FLAGS='$(VERILATOR_FLAGS)' VERILATOR_REUSE=$(VERILATOR_REUSE) \
+	  VERILATOR_UNITS=$(COVERAGE_UNITS) TEST_LIST=$(TEST_LIST) \
+	  dv/verilator/run.sh $(COVERAGE_DIR) || rc=1; \
+	$(MAKE) --no-print-directory coverage-report || rc=1; \
+	exit $$rc
+
+# the report alone, from the data of the last run
+coverage-report:
+	$(PYTHON) dv/coverage/coverage.py --data $(COVERAGE_DIR) --list $(TEST_LIST) \
+	  --known dv/known_issues.list --exclusions dv/coverage/exclusions.txt \
+	  --min $(COVERAGE_MIN) --units $(COVERAGE_UNITS)
+
+# sources annotated with the merged counts, for finding holes
+coverage-annotate:
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotate --annotate-min 1 $(COVERAGE_DIR)/rtl.dat

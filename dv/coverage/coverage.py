@@ -1,0 +1,346 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of rtl/ from the Verilator runs of the test list."""
+
+import argparse
+import collections
+import os
+import re
+import sys
+
+BUILD_LISTS = {"skewed": "dv/tb/bslc_tb_skewed.f", "decoupled": "dv/tb/bslc_tb_decoupled.f"}
+BRANCH_ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
+HEADER = "# SystemC::Coverage-3"
+
+
+def read_list(path, builds, units):
+    """Selected lines of the test list as (name, data key, group)."""
+    wanted = {BUILD_LISTS[b]: b for b in builds}
+    selected = []
+    with open(path) as handle:
+        for raw in handle:
+            fields = raw.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            name, file_list = fields[0], fields[1]
+            key = os.path.splitext(os.path.basename(file_list))[0]
+            if file_list in wanted:
+                selected.append((name, key, wanted[file_list]))
+            elif units and file_list.startswith("dv/unit/"):
+                selected.append((name, key, "unit"))
+    return selected
+
+
+def known_names(path):
+    names = set()
+    if os.path.exists(path):
+        with open(path) as handle:
+            for raw in handle:
+                fields = raw.split()
+                if fields and not fields[0].startswith("#"):
+                    names.add(fields[0])
+    return names
+
+
+def parse_span(text):
+    lines = set()
+    for item in text.split(","):
+        if not item:
+            continue
+        if "-" in item:
+            low, high = item.split("-", 1)
+            lines.update(range(int(low), int(high) + 1))
+        else:
+            lines.add(int(item))
+    return lines
+
+
+def read_data(path, raw):
+    """Adds the counts of one data file to raw, keyed by the point's own key."""
+    with open(path, errors="replace") as handle:
+        first = handle.readline().rstrip("\n")
+        if first != HEADER:
+            raise ValueError(f"{path}: not a coverage data file")
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            end = line.rfind("' ")
+            if end < 0:
+                raise ValueError(f"{path}: unparsed line {line.strip()[:80]}")
+            key = line[3:end]
+            raw[key] = raw.get(key, 0) + int(line[end + 2:])
+
+
+def point_fields(key):
+    fields = {}
+    for item in key.split("\x01"):
+        if "\x02" in item:
+            name, value = item.split("\x02", 1)
+            fields[name] = value
+    return fields
+
+
+class Points:
+    """Points folded over instances and parameter sets: (file, line, column, type, arm)."""
+
+    def __init__(self):
+        self.count = collections.Counter()
+        self.span = {}
+
+    def add(self, raw, prefix):
+        for key, hits in raw.items():
+            fields = point_fields(key)
+            path = fields.get("f", "")
+            if not path.startswith(prefix):
+                continue
+            point = (path, int(fields["l"]), int(fields.get("n", 0)), fields.get("t", ""),
+                     fields.get("o", ""))
+            self.count[point] += hits
+            if point not in self.span:
+                self.span[point] = parse_span(fields["S"]) if "S" in fields else {point[1]}
+
+
+def read_exclusions(path):
+    rules = []
+    problems = []
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.match(r"(\S+)\s+(\d+)(?:-(\d+))?\s+(line|branch|all)\s+(.*)$", text)
+            if not match or len(match.group(5).split()) < 3:
+                problems.append(f"{path}:{number}: needs file, line or range, kind and a reason")
+                continue
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
+            rules.append({"where": f"{path}:{number}", "file": match.group(1), "first": first,
+                          "last": last, "kind": match.group(4), "reason": match.group(5),
+                          "matched": 0, "hit": 0})
+    return rules, problems
+
+
+def excluded(rules, path, line, kind):
+    for rule in rules:
+        if rule["file"] == path and rule["first"] <= line <= rule["last"] and \
+                rule["kind"] in (kind, "all"):
+            return rule
+    return None
+
+
+def measure(points, rules, track):
+    """Line and branch items per file: {file: {"line": {item: hit}, "branch": {...}}}."""
+    files = collections.defaultdict(lambda: {"line": {}, "branch": {}})
+    for point, hits in points.count.items():
+        path, line, column, kind, arm = point
+        # statements of an if without else belong to its branch point alone
+        if kind == "line" or (kind == "branch" and not arm.startswith("cond_")):
+            for number in points.span[point]:
+                items = files[path]["line"]
+                items[number] = items.get(number, False) or hits > 0
+        if arm in BRANCH_ARMS and kind in ("line", "branch"):
+            files[path]["branch"][(line, column, arm)] = hits > 0
+    for path, kinds in files.items():
+        for kind, items in kinds.items():
+            for item in list(items):
+                line = item if kind == "line" else item[0]
+                rule = excluded(rules, path, line, kind)
+                if rule:
+                    if track:
+                        rule["matched"] += 1
+                        rule["hit"] += items[item]
+                    del items[item]
+    return files
+
+
+def totals(files, select=lambda path: True):
+    result = {}
+    for kind in ("line", "branch"):
+        covered = total = 0
+        for path, kinds in files.items():
+            if select(path):
+                total += len(kinds[kind])
+                covered += sum(kinds[kind].values())
+        result[kind] = (covered, total)
+    return result
+
+
+def percent(pair):
+    covered, total = pair
+    return 100.0 * covered / total if total else 0.0
+
+
+def ranges(numbers):
+    out = []
+    for number in sorted(numbers):
+        if out and number == out[-1][1] + 1:
+            out[-1][1] = number
+        else:
+            out.append([number, number])
+    return ",".join(str(a) if a == b else f"{a}-{b}" for a, b in out)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--data", required=True, help="folder of the Verilator runs")
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--known", default="dv/known_issues.list")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--builds", nargs="+", default=["skewed", "decoupled"])
+    parser.add_argument("--units", type=int, default=0, help="1 adds the unit benches")
+    parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--holes", type=int, default=10)
+    args = parser.parse_args()
+
+    problems = []
+    report = []
+
+    def say(text=""):
+        report.append(text)
+
+    # RUNS AND THEIR DATA
+    known = known_names(args.known)
+    selected = read_list(args.list, args.builds, args.units)
+    if not selected:
+        problems.append(f"no line of {args.list} selected")
+    raw = collections.defaultdict(dict)
+    used = collections.Counter()
+    left_out = []
+    for name, key, group in selected:
+        result = os.path.join(args.data, "results", name)
+        data = os.path.join(args.data, "coverage", key, name + ".dat")
+        if not os.path.exists(result):
+            problems.append(f"{name}: no result, the line did not run")
+            continue
+        with open(result) as handle:
+            verdict = handle.read().split()[0]
+        if verdict != "PASS":
+            if name in known or "verilator:" + name in known:
+                left_out.append(f"{name} ({verdict}, known issue)")
+            else:
+                problems.append(f"{name}: {verdict}")
+            continue
+        if not os.path.exists(data) or os.path.getsize(data) == 0:
+            problems.append(f"{name}: passed but wrote no coverage data")
+            continue
+        try:
+            read_data(data, raw[group])
+        except ValueError as error:
+            problems.append(str(error))
+            continue
+        used[group] += 1
+
+    rules, rule_problems = read_exclusions(args.exclusions)
+    problems += rule_problems
+
+    groups = [g for g in args.builds + ["unit"] if used[g]]
+    per_group = {}
+    merged = Points()
+    for group in groups:
+        points = Points()
+        points.add(raw[group], "rtl/")
+        merged.add(raw[group], "rtl/")
+        per_group[group] = measure(points, rules, track=False)
+    files = measure(merged, rules, track=True)
+
+    # FIGURES
+    say(f"Line and branch coverage of rtl/, minimum {args.min:.0f}%")
+    say()
+    say(f"{'data':<28} {'runs':>5} {'lines':>17} {'branches':>17}")
+    figures = []
+    for group in groups:
+        t = totals(per_group[group])
+        figures.append((f"build {group}", t))
+        say(f"{'build ' + group:<28} {used[group]:>5} "
+            f"{percent(t['line']):6.2f}% {t['line'][0]:>5}/{t['line'][1]:<5} "
+            f"{percent(t['branch']):6.2f}% {t['branch'][0]:>5}/{t['branch'][1]:<5}")
+    t = totals(files)
+    figures.append(("merged", t))
+    say(f"{'merged':<28} {sum(used.values()):>5} "
+        f"{percent(t['line']):6.2f}% {t['line'][0]:>5}/{t['line'][1]:<5} "
+        f"{percent(t['branch']):6.2f}% {t['branch'][0]:>5}/{t['branch'][1]:<5}")
+    say()
+    say("Per unit folder, merged")
+    units = sorted({os.path.dirname(path) for path in files})
+    for unit in units:
+        t = totals(files, lambda path, u=unit: os.path.dirname(path) == u)
+        figures.append((unit, t))
+        say(f"{unit:<28} {'':>5} "
+            f"{percent(t['line']):6.2f}% {t['line'][0]:>5}/{t['line'][1]:<5} "
+            f"{percent(t['branch']):6.2f}% {t['branch'][0]:>5}/{t['branch'][1]:<5}")
+    for label, t in figures:
+        for kind in ("line", "branch"):
+            if t[kind][1] and percent(t[kind]) < args.min:
+                problems.append(f"{label}: {kind} coverage {percent(t[kind]):.2f}% "
+                                f"is below {args.min:.0f}%")
+            if not t[kind][1]:
+                problems.append(f"{label}: no {kind} points")
+
+    # HOLES
+    say()
+    say(f"Largest holes, merged ({args.holes} files with the most missed lines and branches)")
+    holes = []
+    for path, kinds in files.items():
+        missed_lines = [n for n, hit in kinds["line"].items() if not hit]
+        missed_branches = [item[0] for item, hit in kinds["branch"].items() if not hit]
+        holes.append((len(missed_lines) + len(missed_branches), path, missed_lines,
+                      missed_branches))
+    for size, path, missed_lines, missed_branches in sorted(holes, reverse=True)[:args.holes]:
+        if size:
+            say(f"{path}: {len(missed_lines)} lines ({ranges(missed_lines)}), "
+                f"{len(missed_branches)} branches (at {ranges(set(missed_branches))})")
+
+    # EXCLUSIONS
+    say()
+    say(f"Exclusions: {len(rules)} from {args.exclusions}")
+    for rule in rules:
+        say(f"  {rule['file']}:{rule['first']}-{rule['last']} {rule['kind']}: "
+            f"{rule['matched']} items")
+        if not rule["matched"]:
+            problems.append(f"{rule['where']}: exclusion matches no line or branch")
+        if rule["hit"]:
+            problems.append(f"{rule['where']}: exclusion covers {rule['hit']} items that ran")
+
+    # COVER POINTS
+    say()
+    cover = Points()
+    for group in groups:
+        cover.add(raw[group], "dv/")
+    user = sorted(p for p in cover.count if p[3] == "user")
+    say(f"Cover points of the testbench and checkers: {len(user)}")
+    for point in user:
+        say(f"  {point[0]}:{point[1]} {point[4]}: {cover.count[point]}")
+        if not cover.count[point]:
+            problems.append(f"cover point {point[0]}:{point[1]} was never hit")
+    if not user and groups:
+        problems.append("no cover point in the data")
+
+    say()
+    say(f"Runs left out: {len(left_out)}" + ("" if not left_out else ": " + ", ".join(left_out)))
+    for problem in problems:
+        say(f"FAIL {problem}")
+    say("COVERAGE " + ("FAILED" if problems else "PASSED"))
+
+    text = "\n".join(report) + "\n"
+    sys.stdout.write(text)
+    if os.path.isdir(args.data):
+        with open(os.path.join(args.data, "report.txt"), "w") as handle:
+            handle.write(text)
+        with open(os.path.join(args.data, "rtl.dat"), "w") as handle:
+            handle.write(HEADER + "\n")
+            total = collections.Counter()
+            for group in groups:
+                for key, hits in raw[group].items():
+                    if "\x01f\x02rtl/" in key:
+                        total[key] += hits
+            for key in sorted(total):
+                handle.write(f"C '{key}' {total[key]}\n")
+        with open(os.path.join(args.data, "files.txt"), "w") as handle:
+            for path in sorted(files):
+                t = totals(files, lambda p, q=path: p == q)
+                handle.write(f"{path} {t['line'][0]}/{t['line'][1]} "
+                             f"{t['branch'][0]}/{t['branch'][1]}\n")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
