@@ -493,9 +493,14 @@ endtask
 // entry owned and misses in flight while each row is captured, and counts the
 // misses whose drawn entry was owned, at the batch start, by a line of the
 // row that its slice captured while the miss was open.
+// The forked monitors of LE-4 and LE-5 write these module variables, because
+// a process forked by a task cannot write the task's associative arrays in
+// the Verilator build of the testbench.
+longint unsigned dec_captured [SLICES][int];   // cycle at which the pointer left a row
+bit dec_touched [la_t];
+
 task automatic t_dec_le4();
   la_t lines[$];
-  longint unsigned captured [SLICES][int];   // cycle at which the pointer left a row
   int met;
   int batches;
   dec_only("dec_le4");
@@ -509,7 +514,7 @@ task automatic t_dec_le4();
       forever begin
         @(posedge clk);
         for (int m = 0; m < SLICES; m++) begin
-          if (reloc_ptr[m] == last[m] + 1) captured[m][last[m]] = cycle;
+          if (reloc_ptr[m] == last[m] + 1) dec_captured[m][last[m]] = cycle;
           last[m] = reloc_ptr[m];
         end
       end
@@ -525,7 +530,7 @@ task automatic t_dec_le4();
     snapshot();
     old_slot = cur_slot;
     for (int m = 0; m < SLICES; m++) dec_owners(m, own[m]);
-    for (int m = 0; m < SLICES; m++) captured[m].delete();
+    for (int m = 0; m < SLICES; m++) dec_captured[m].delete();
     for (int i = 0; i < 128; i++) begin
       la_t la;
       la = rand_la(i % SLICES);
@@ -543,8 +548,8 @@ task automatic t_dec_le4();
       w = find_line(batch[i]);
       if (!w.found || !own[m].exists(w.dent) || own[m][w.dent].epoch != old_slot) continue;
       r = own[m][w.dent].row;
-      if (captured[m].exists(r) && captured[m][r] >= txn[serial[i]].t_addr &&
-          captured[m][r] <= txn[serial[i]].t_done)
+      if (dec_captured[m].exists(r) && dec_captured[m][r] >= txn[serial[i]].t_addr &&
+          dec_captured[m][r] <= txn[serial[i]].t_done)
         met++;
     end
     batches++;
@@ -624,7 +629,6 @@ endtask
 task automatic t_dec_le5();
   la_t lines[$];
   la_t hot[$];
-  bit touched [la_t];
   bit [31:0] v;
   bit stop;
   int start;
@@ -633,7 +637,7 @@ task automatic t_dec_le5();
   start_block();
   for (int m = 0; m < SLICES; m++) dec_fill(m, DATA_DEPTH + DATA_DEPTH / 16, 0, lines);
   for (int i = 0; i < 256; i++) hot.push_back(lines[$urandom_range(lines.size() - 1)]);
-  foreach (hot[i]) touched[hot[i]] = 1;
+  foreach (hot[i]) dec_touched[hot[i]] = 1;
   stop = 0;
   fork
     while (!stop) begin
@@ -641,7 +645,7 @@ task automatic t_dec_le5();
       if ($urandom_range(1)) la = hot[$urandom_range(hot.size() - 1)];
       else begin
         la = rand_la();
-        touched[la] = 1;
+        dec_touched[la] = 1;
       end
       void'(rd($urandom_range(PORTS - 1), 8'($urandom_range(7)), pa_of(la), 1));
       @(posedge clk);
@@ -661,7 +665,7 @@ task automatic t_dec_le5();
   else begin
     snapshot();
     survivors = 0;
-    foreach (lines[i]) if (!touched.exists(lines[i]) && resident(lines[i])) survivors++;
+    foreach (lines[i]) if (!dec_touched.exists(lines[i]) && resident(lines[i])) survivors++;
     if (survivors != 0)
       fail($sformatf("%0d lines untouched since the start survived the whole-cache invalidate",
                      survivors));
