@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from the Verilator runs of the test list."""
 
 import argparse
 import collections
@@ -180,7 +179,8 @@ def ranges(numbers):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Line and branch coverage of rtl/ from the Verilator runs of the test list")
     parser.add_argument("--data", required=True, help="folder of the Verilator runs")
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--known", default="dv/known_issues.list")
