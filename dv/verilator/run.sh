@@ -155,7 +155,10 @@ run_one() {
   timeout "$limit" "$model" +verilator+seed+"$seed" "${args[@]}" "${cov[@]}" > "$log" 2>&1
   local rc=$?
   local verdict=FAIL
-  if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
+  # a top-level run must name its own line, a unit bench may print its own name
+  local passed_line="^TEST PASSED $name\$"
+  [[ $file_list == dv/unit/* ]] && passed_line='^TEST PASSED'
+  if [ $rc -eq 0 ] && grep -q "$passed_line" "$log" && ! grep -q '^TEST FAILED' "$log"; then
     verdict=PASS
   elif [ $rc -eq 124 ]; then
     verdict=TIMEOUT
