@@ -74,11 +74,11 @@ if [ -n "$opt" ]; then
   flags+=(-MAKEFLAGS "OPT_FAST=$opt" -MAKEFLAGS "OPT_SLOW=$opt" -MAKEFLAGS "OPT_GLOBAL=$opt")
 fi
 
-# Builds share the job budget. Two at a time by default, because a full
-# top takes several gigabytes to verilate. Verilator skips a model whose
-# sources and options are unchanged (--skip-identical), and make then
-# recompiles nothing.
-parallel=${VERILATOR_PARALLEL_BUILDS:-2}
+# Builds share the job budget. One at a time by default, because the C++ of
+# one top took about 10 GB to compile. Verilator skips a model whose sources
+# and options are unchanged (--skip-identical), and make then recompiles
+# nothing.
+parallel=${VERILATOR_PARALLEL_BUILDS:-1}
 [ "$parallel" -gt "$jobs" ] && parallel=$jobs
 [ "$parallel" -gt "$model_count" ] && parallel=$model_count
 per_build=$((jobs / parallel > 0 ? jobs / parallel : 1))
