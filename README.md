@@ -84,8 +84,18 @@ make lint test elab
 | `make elab` | a whole-design read by synthesis that refuses latches, combinational loops, and undriven or multiply driven nets |
 | `make perf` | the performance measurements in `dv/perf.list` |
 | `make model` | the Murphi protocol models in `model/` (needs the `rumur` package, outside CI) |
-| `make verilator` | the top-level tests in Verilator, both tops (outside CI, slow to build) |
-| `make synth`, `make synth-decoupled`, `make synth-slice`, `make pnr` | synthesis of the whole design in either build or of one 128 KiB slice, and its layout (outside CI) |
+| `make verilator` | the top-level lines of both builds in Verilator, one model per file list and top (outside CI, slow to build) |
+| `make coverage` | line and branch coverage of `rtl/` from those Verilator runs, against 90%, with the exclusions in `dv/coverage/` (outside CI) |
+| `make formal` | the proofs at small sizes in `dv/formal/` (outside CI) |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/`, each applied to a copy of the tree and run against its test (outside CI) |
+| `make gls` | one top-level test on the synthesized netlist of a reduced top, from X, with a check that every control output is known (outside CI) |
+| `make synth`, `make synth-decoupled` | synthesis of the whole design in either build (outside CI) |
+| `make synth-slice`, `make synth-slice-decoupled` | synthesis of one 128 KiB slice in either build (outside CI) |
+| `make pnr`, `make equiv` | layout of the skewed 128 KiB slice, and the equivalence checks of its synthesized and routed netlists (outside CI) |
+
+Only `lint`, `test` and `elab` run in CI. `syn/README.rst`,
+`dv/coverage/README.rst`, `dv/formal/README.rst`, `dv/mutants/README.rst`
+and `dv/gls/README.rst` describe the targets outside it.
 
 The tools behind these targets, their versions, and which tool runs each step
 are listed in `tools/README.rst`.
@@ -103,9 +113,9 @@ are listed in `tools/README.rst`.
 
 The simulator figures come from the testbench against its memory model with a
 100-cycle read latency. They were printed by a run of the whole `make test`
-list (198 tests then, every one passing but the same-slice ECC case, whose
-test was corrected afterwards), except the runs that only `make perf` holds.
-The CI command then passed all 196 tests of the list on a clean clone. The
+list on this revision (205 tests, every one passing), except the two
+reported-only streaming runs at write latency 140 and with rekeying on, which
+only `make perf` holds and which were last run on an earlier revision. The
 performance tests fail when a target is missed.
 
 | Figure | Target | Skewed | Decoupled | Make target |
@@ -124,27 +134,49 @@ The decoupled figures at write latency 140 and with rekeying on came from
 `make perf`. The skewed ones came from `make test`, before those two runs
 moved to `make perf`.
 
-Synthesis and layout run outside CI, at the slow corner and 3.125 ns.
+Synthesis and layout run outside CI, at the slow corner and 3.125 ns. Synthesis
+gives two figures. Its estimate of the layout (wires, clock tree and port
+buffers) is the one the synthesis run works to, and it trades spare time for
+area by it. Its ideal-clock path reports leave nets of large fan-out
+unbuffered. We hold the design to the second, so every full-size run below
+misses.
 
 | Run | Target | Result | Make target |
 |---|---|---|---|
-| Whole design, skewed build | met | 1,316,462 cells (288,251 registers); met by 15 ps under the layout estimate, -78 ps by ideal-clock path reports with 39 endpoints below zero, worst from the S8 replay flag into a slice's occupancy counters, then the victim draw into the S8 commit record | `make synth` |
-| Whole design, decoupled build | met | 1,433,921 cells (267,186 registers); met by 74 ps under the layout estimate, -375 ps by ideal-clock path reports with more than 400 endpoints below zero, worst from the S7 op through the victim-pool count and rank select into the S8 tag-entry record | `make synth-decoupled` |
-| One skewed slice at 128 KiB | met | 278,950 cells (60,517 registers); met by 71 ps under the layout estimate, -51 ps by ideal-clock path reports with 29 endpoints below zero, worst from the MSHR location locks through the victim draw into the S8 commit record | `make synth-slice` |
-| Layout of one skewed slice at 128 KiB, both corners | no router violation, setup and hold met | not met: 3 router violations at one tag RAM macro pin (a short to VSS and two spacing faults on M4), so the final extraction and the per-corner report stop; after global route +472 ps setup and +9 ps hold, worst over both corners | `make pnr` |
+| Whole design, skewed build | no negative slack on the ideal-clock path reports | not met: -84 ps with 176 endpoints below zero (met by 9 ps under the layout estimate), 1,364,335 cells (295,189 registers). Worst from the holder index of a retry entry into the registered retry head, then from the tag RAM output into the S8 syndrome record (-64 ps), a slice's response FIFO into a port's read control (-52 ps) and the MSHR pass requests through the S0 op choice into the first IDF stage (-31 ps). Before the rework of S7 and S0 the same revision gave -74 ps with 5 endpoints below zero, the best figure so far | `make synth` |
+| Whole design, decoupled build | as above | not met: -267 ps with 221 endpoints below zero (met by 6 ps under the layout estimate), 1,429,359 cells (267,014 registers). Worst from a slice's response FIFO into a port's read control, then from the tag RAM output into the S8 ECC report record of the decoupled commit (-198 ps). The branch of the decoupled rework alone, without the shared-unit changes of the skewed rework, gave -130 ps with 65 endpoints below zero, the best figure so far, from -375 ps | `make synth-decoupled` |
+| One skewed slice at 128 KiB | as above | met: +107 ps, no endpoint below zero, 292,856 cells | `make synth-slice` |
+| One decoupled slice at 128 KiB | as above | not met: -3,595 ps at the reverse-pointer write data, which drives 16 register-file macros unbuffered at 128 rows, and -51 ps at worst elsewhere with 50 endpoints below zero, 323,368 cells | `make synth-slice-decoupled` |
+| Layout of one skewed slice at 128 KiB, both corners | every net routed, no router violation, setup and hold met at WC and BC | met: no router violation; WC setup +461 ps and hold +49 ps, BC setup +1,279 ps and hold +16 ps | `make pnr` |
+| Routed slice against the synthesized slice | proof | proved | `make equiv-route` |
+| Synthesized slice against the RTL | proof | not proved: no answer after 1,800 s and after 5,400 s | `make equiv-synth` |
+| One top-level test (`rnd`) on the synthesized netlist of the skewed top at 64 rows, from X | passes, every control output known after initialization | met: passed, 7,971 cycles checked, none unknown | `make gls` |
 
-The skewed runs were made before maintenance was merged and before a bound
-was put on the read of the victim-rank table, which changes no value the draw
-can reach. The decoupled run was made on this revision with maintenance in
-it. Every synthesis run misses the clock by its ideal-clock path reports, and
-the layout does not finish clean, as the known issues list. No equivalence
-check, gate-level simulation, coverage measurement or formal proof has been
-run yet.
+The full-size skewed figures are of this revision's skewed build. The
+decoupled full-size figure is of this revision. The slice layout, its
+equivalence checks and the gate-level run were made on the RTL before the
+rework of S7 and S0 (the revision before it, whose slice synthesis gave
+-143 ps on the ideal-clock reports), and have not been repeated on this
+revision.
+
+Verification outside CI:
+
+| Check | Target | Result | Make target |
+|---|---|---|---|
+| Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met on this revision: 30 of 30 caught, none waived | `make mutants` |
+| Formal proofs at small sizes | every proof passes | not met, on the RTL before the rework of S7 and S0: lock exclusivity and single residency in the skewed slice control hold to 22 cycles, and the commit-order queue keeps order (unbounded). The decoupled proof (pointer bijection) did not run, because the proof front end misread a function of the draw unit, which has been made automatic since but not run again | `make formal` |
+| Line and branch coverage of the RTL | 90% | not measured: the Verilator models of the full top did not finish building | `make coverage` |
 
 ## Known issues
 
 Every known issue, missed target and feature not yet built is listed, a line
-and a reason each, in `dv/known_issues.list`. The main ones are that every
-synthesis run misses the clock on its ideal-clock path reports, that the slice
-layout ends with router violations, and that coverage, formal proofs,
-mutants and equivalence checks are not in the flow yet.
+and a reason each, in `dv/known_issues.list`. The main ones are:
+
+- both full-size builds miss the clock on their ideal-clock path reports
+  (timing:synthesis, timing:synthesis-decoupled);
+- no synthesized netlist is proved equal to the RTL (check:equivalence);
+- line and branch coverage has not been measured (check:coverage);
+- the decoupled formal proof does not run and the skewed one is bounded at 22
+  cycles (formal:decoupled-front-end, formal:depth);
+- CI runs only `make lint test elab`, above its ten-minute aim (ci:sign-off,
+  ci:time).
