@@ -6,7 +6,9 @@ manifest=${1:-dv/tests.list}
 known=${KNOWN_ISSUES:-dv/known_issues.list}
 out=${TEST_OUT:-build/test}
 jobs=${TEST_JOBS:-$(nproc)}
-limit=${TEST_TIME_LIMIT:-1200}
+# The wall-clock limit only stops a run that hangs; the testbench's cycle
+# watchdog is the check. The longest runs took over 1,200 s with every core busy.
+limit=${TEST_TIME_LIMIT:-3600}
 filter=${TEST_FILTER:-.}
 cache=${TEST_CACHE:-$out/cache}
 
