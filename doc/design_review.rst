@@ -493,3 +493,15 @@ as built, and the ones that held are kept here.
      - Top-level ``loss_ovf``, ``loss_tag`` and ``regs_loss``, and the tag
        case of ``ecc``. All exist.
 
+   * - SR-7
+     - The owner record beside a tag location has no check bits. A flipped
+       bit in it makes the next write of that location decrement the wrong
+       partition's occupancy counter, or none, and the counter stays wrong
+       until reset.
+     - minor
+     - Each record carries even parity. A record that fails is rebuilt from
+       the valid bit and partition of the tag entry read with it, rewritten
+       at the op's commit and reported to the ECC log as array 3. A record
+       and a tag entry of one location that both fail are not covered.
+     - Top-level test of the error tests that flips a record bit by
+       backdoor and checks the log and the occupancy counters. Planned.

@@ -1937,7 +1937,7 @@ operation completes. Completion and the share of the slice are given in
      - The captured error is uncorrectable.
    * - 3:2
      - ``ARRAY``
-     - 0 tag, 1 data, 2 reverse pointer.
+     - 0 tag, 1 data, 2 reverse pointer, 3 owner record.
    * - 5:4
      - ``SLICE``
      - The slice of the error.
@@ -1954,7 +1954,8 @@ operation completes. Completion and the share of the slice are given in
 
 Each slice reports array errors on two channels, one for its tag side and
 one for its data side, and each channel reports at most one error per cycle.
-Reverse-pointer errors are reported on the tag side's channel.
+Reverse-pointer and owner-record errors are reported on the tag side's
+channel.
 Up to eight errors can therefore arrive in one cycle. ``ECC_CORR`` and
 ``ECC_UNCORR`` step by the number of correctable and uncorrectable errors
 reported in the cycle, and saturate. A clean line refetched after an
@@ -1987,10 +1988,13 @@ An error reported in the cycle of a clear is applied after the clear.
        line).
    * - reverse pointer
      - Bits [13:0] data entry. Bit 14 reads 0.
+   * - owner record
+     - As for a tag error, bits [9:0] row and bits [14:10] bank.
 
 The line address is known for every data error, and for a tag error that
-was corrected. It is not known for an uncorrectable tag error or for any
-reverse-pointer error, and ``LINE_VALID`` then reads 0.
+was corrected. It is not known for an uncorrectable tag error, for any
+reverse-pointer error or for any owner-record error, and ``LINE_VALID``
+then reads 0. An owner-record error reports a syndrome of 0.
 
 ``PART_CAP`` counts lines over the whole cache, and each slice enforces
 ``PART_CAP / 4``. The reset value does not limit a partition, since a slice
@@ -2140,6 +2144,10 @@ for those registers.
        unknown owner, and its pointer is rewritten when that owner is next
        replaced through its tag or moved. Nothing is lost, so the lost-data
        flag is not set. ``ECC_UNCORR`` status is set.
+   * - Owner record, parity
+     - The record is rebuilt from the tag entry read with it (see below).
+       The error counts as correctable, and ``ECC_CORR`` status is set.
+       The lost-data flag is not set.
 
 A poisoned word decodes as uncorrectable. It returns SLVERR each time it is
 read, and every detection is counted and offered to the log. Clean
@@ -2147,12 +2155,44 @@ victims are dropped without a data read, so an error in a clean victim is
 never seen.
 
 A tag error can be found in any entry that a lookup, a relocation row read
-or a maintenance step reads, not only in the entry that matches. Each tag
-location also keeps a record of the valid bit and partition of its last
-write, outside the tag code word, and the occupancy counters follow that
-record. When an uncorrectable entry is invalidated, the counter of the owner
-recorded for it is decremented, so the counters stay equal to the lines they
-count.
+or a maintenance step reads, not only in the entry that matches.
+
+Owner records
+~~~~~~~~~~~~~
+
+Each tag location also keeps an owner record, outside the tag code word, of
+the valid bit and partition of its last write, with one bit of even parity
+over the six bits. The occupancy counters follow the records. When an
+uncorrectable tag entry is invalidated, the counter of the owner recorded
+for it is decremented, so the counters stay equal to the lines they count.
+
+Every op in the tag pipeline reads one record in each bank together with
+the tag entry there, and checks the parity of each record it reads.
+
+* A record with a parity error is replaced by the valid bit and partition of
+  the tag entry that was read with it, as they are stored. The op uses that
+  owner for its counter update.
+* The record is rewritten at the commit of the op. Where the commit writes
+  the tag entry, the record is written with it. Elsewhere the rebuilt
+  record alone is written.
+* The error is reported on the tag side's channel with ``ARRAY`` 3, the
+  bank and row in ``ECC_LOC``, ``UNCORR`` 0 and ``LINE_VALID`` 0. When
+  several records fail in one op, all are rebuilt and the lowest-numbered
+  bank is reported.
+* When the op also finds a tag or reverse-pointer error, that error is
+  reported instead, and no record is written alone. The next op that reads
+  the failing record (the repeat of the op after a tag error) reports it,
+  unless the tag repair has rewritten that location.
+* An op up to two cycles behind may read the record before the rewrite
+  lands. It then rebuilds the record again and reports the error again, so
+  one flipped bit is counted at least once.
+
+After a parity error in a record whose tag entry reads without error, the
+occupancy counters stay equal to the lines they count. When the record and
+the tag entry beside it are both in error, the stored tag bits are taken as
+they read, and if the flipped tag bits include the valid bit or the
+partition, one or two occupancy counters can be off by one until the next
+reset.
 
 Reverse pointers exist only in the decoupled build. A pointer is read only
 for the owner check of a drawn entry, and each such read that finds an error
@@ -2458,6 +2498,9 @@ error injection flips stored bits. The hierarchy names are fixed.
      - ``bslc_top.g_slice[s].u_slice.u_sctl.g_bank[b].u_tag_ram.mem[row]``
    * - Reverse pointers of slice ``s``, decoupled
      - ``bslc_top.g_slice[s].u_slice.u_sctl.u_rptr_ram.mem[d]``
+   * - Owner records of tag bank ``b`` of slice ``s``, both builds (``b`` as
+       for the tag bank)
+     - ``bslc_top.g_slice[s].u_slice.u_sctl.u_occ.g_bank[b].u_owner_ram.mem[row]``
    * - Data beat 0 (bytes 0 to 31 of the line) of slice ``s``
      - ``bslc_top.g_slice[s].u_slice.u_sdat.u_data_ram0.mem[d]``
    * - Data beat 1 (bytes 32 to 63 of the line) of slice ``s``
@@ -2509,6 +2552,10 @@ Word layouts
      - 60
      - ``check[6:0]`` [59:53], ``fptr[13:0]`` [52:39], then bits [38:0] as
        in the skewed entry
+   * - Owner record
+     - 6
+     - ``parity`` [5], ``valid`` [4], ``part[3:0]`` [3:0]. The parity bit
+       is the XOR of bits [4:0].
    * - Reverse pointer
      - 22
      - ``check[5:0]`` [21:16], ``valid`` [15], ``skew`` [14], ``row[9:0]``

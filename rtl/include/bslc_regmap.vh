@@ -232,6 +232,7 @@ localparam BSLC_ECC_INFO_ARRAY_W = 2;
 localparam [1:0] BSLC_ECC_INFO_ARRAY_TAG = 2'd0;
 localparam [1:0] BSLC_ECC_INFO_ARRAY_DATA = 2'd1;
 localparam [1:0] BSLC_ECC_INFO_ARRAY_RPTR = 2'd2;
+localparam [1:0] BSLC_ECC_INFO_ARRAY_OWNER = 2'd3;
 localparam BSLC_ECC_INFO_SLICE_LSB = 4;
 localparam BSLC_ECC_INFO_SLICE_W = 2;
 localparam BSLC_ECC_INFO_LINE_VALID_LSB = 6;
