@@ -52,6 +52,7 @@ localparam BSLC_ECC_WORDS    = 4;       // per 256-bit beat
 localparam BSLC_DATA_COL_W   = 288;     // stored beat width
 
 // ECC LOG ARRAY CODES
-localparam [1:0] BSLC_ARR_TAG  = 2'd0;
-localparam [1:0] BSLC_ARR_DATA = 2'd1;
-localparam [1:0] BSLC_ARR_RPTR = 2'd2;
+localparam [1:0] BSLC_ARR_TAG   = 2'd0;
+localparam [1:0] BSLC_ARR_DATA  = 2'd1;
+localparam [1:0] BSLC_ARR_RPTR  = 2'd2;
+localparam [1:0] BSLC_ARR_OWNER = 2'd3;

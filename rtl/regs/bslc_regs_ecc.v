@@ -223,7 +223,9 @@ module bslc_regs_ecc (
         ecc_cap_loc[ENTRY_W-1:0] = ecc_sel_loc[ENTRY_W-1:0];
         ecc_cap_syndrome[RPTR_SYN_W-1:0] = ecc_sel_syndrome[RPTR_SYN_W-1:0];
       end
-      default: ;
+      default: begin
+        ecc_cap_loc = {ecc_sel_loc[ROW_W+:BANK_W], ecc_tag_row};
+      end
     endcase
   end
 

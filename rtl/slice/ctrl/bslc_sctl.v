@@ -420,6 +420,7 @@ module bslc_sctl #(
   // exact when a stored entry is later found uncorrectable.
   wire [          16*ST_W-1:0] sctl_rdata_s7;
   wire [  16*SCTL_OWNER_W-1:0] sctl_owner_s7;
+  wire [  16*SCTL_OWNER_W-1:0] sctl_tag_owner_s7;
   wire [                 15:0] sctl_tag_we_s8;
   wire [16*BSLC_TE_W_SKEW-1:0] sctl_tag_entry_s8;
   wire [  16*SCTL_OWNER_W-1:0] sctl_owner_s8;
@@ -435,6 +436,9 @@ module bslc_sctl #(
       };
 
       assign sctl_owner_new_s8[SCTL_OWNER_W*g+:SCTL_OWNER_W] = bank_owner;
+      assign sctl_tag_owner_s7[SCTL_OWNER_W*g+:SCTL_OWNER_W] = {
+        sctl_rdata_s7[ST_W*g+BSLC_TE_VALID_BIT], sctl_rdata_s7[ST_W*g+BSLC_TE_PART_LSB+:BSLC_PART_W]
+      };
 
       bslc_secded_enc #(
           .DATA_W (BSLC_TE_W_SKEW),
@@ -449,8 +453,6 @@ module bslc_sctl #(
       wire [ROW_W-1:0] bank_waddr = sctl_init_busy_q ? sctl_init_row_q :
           sctl_rows_s8[ROW_W*g+:ROW_W];
       wire [ST_W-1:0] bank_wdata = sctl_init_busy_q ? {ST_W{1'b0}} : {bank_check, bank_entry};
-      wire [SCTL_OWNER_W-1:0] bank_owner_wdata = sctl_init_busy_q ? {SCTL_OWNER_W{1'b0}} :
-          bank_owner;
 
       bslc_ram_1r1w #(
           .WIDTH(ST_W),
@@ -463,19 +465,6 @@ module bslc_sctl #(
           .re   (sctl_v_s5),
           .raddr(sctl_rows_s5[ROW_W*g+:ROW_W]),
           .rdata(sctl_rdata_s7[ST_W*g+:ST_W])
-      );
-
-      bslc_ram_1r1w #(
-          .WIDTH(SCTL_OWNER_W),
-          .DEPTH(ROWS)
-      ) u_owner_ram (
-          .clk  (clk),
-          .we   (bank_we),
-          .waddr(bank_waddr),
-          .wdata(bank_owner_wdata),
-          .re   (sctl_v_s5),
-          .raddr(sctl_rows_s5[ROW_W*g+:ROW_W]),
-          .rdata(sctl_owner_s7[SCTL_OWNER_W*g+:SCTL_OWNER_W])
       );
     end
   endgenerate
@@ -1022,14 +1011,36 @@ module bslc_sctl #(
   assign sctl_fetch_merge   = dopq_out[SCTL_Q_MERGE_BIT];
   assign sctl_fetch_part    = dopq_out[SCTL_Q_PART_LSB+:4];
 
-  // OCCUPANCY
-  bslc_sctl_occ u_occ (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .occ_we (sctl_tag_we_s8),
-      .occ_old(sctl_owner_s8),
-      .occ_new(sctl_owner_new_s8),
-      .occ    (occ)
+  // OWNER RECORDS AND OCCUPANCY
+  wire             sctl_rec_err_valid;
+  wire [      4:0] sctl_rec_err_bank;
+  wire [ROW_W-1:0] sctl_rec_err_row;
+
+  bslc_sctl_occ #(
+      .BANKS(16),
+      .ROWS (ROWS),
+      .ROW_W(ROW_W)
+  ) u_occ (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_busy    (sctl_init_busy_q),
+      .init_row     (sctl_init_row_q),
+      .rec_re_s5    (sctl_v_s5),
+      .rec_rows_s5  (sctl_rows_s5),
+      .rec_valid_s7 (sctl_v_s7),
+      .rec_rows_s7  (sctl_rows_s7),
+      .tag_owner_s7 (sctl_tag_owner_s7),
+      .rec_owner_s7 (sctl_owner_s7),
+      .occ_we       (sctl_tag_we_s8),
+      .occ_waddr    (sctl_rows_s8),
+      .occ_old      (sctl_owner_s8),
+      .occ_new      (sctl_owner_new_s8),
+      .rec_rows_s8  (sctl_rows_s8),
+      .tag_err_s8   (sctl_ecc_valid_s8),
+      .rec_err_valid(sctl_rec_err_valid),
+      .rec_err_bank (sctl_rec_err_bank),
+      .rec_err_row  (sctl_rec_err_row),
+      .occ          (occ)
   );
 
   // LOST DIRTY DATA
@@ -1061,12 +1072,18 @@ module bslc_sctl #(
   assign sctl_ev_hit_part        = sctl_req_s8[BSLC_REQ_PART_LSB+:BSLC_PART_W];
   assign sctl_ev_miss_valid      = sctl_ev_miss_s8;
   assign sctl_ev_miss_part       = sctl_req_s8[BSLC_REQ_PART_LSB+:BSLC_PART_W];
-  assign sctl_ev_tecc_valid      = sctl_ecc_valid_s8;
-  assign sctl_ev_tecc_uncorr     = sctl_ecc_uncorr_s8;
-  assign sctl_ev_tecc_array      = BSLC_ARR_TAG;
-  assign sctl_ev_tecc_loc        = {{(12 - ROW_W) {1'b0}}, sctl_ecc_bank_s8, sctl_ecc_row_s8};
-  assign sctl_ev_tecc_line_valid = sctl_ecc_line_valid_s8;
+  // A tag error wins over an owner-record error of the same op, whose
+  // record is then read and reported again by a later op.
+  wire sctl_rec_report = sctl_rec_err_valid && !sctl_ecc_valid_s8;
+
+  assign sctl_ev_tecc_valid      = sctl_ecc_valid_s8 || sctl_rec_err_valid;
+  assign sctl_ev_tecc_uncorr     = sctl_ecc_valid_s8 && sctl_ecc_uncorr_s8;
+  assign sctl_ev_tecc_array      = sctl_rec_report ? BSLC_ARR_OWNER : BSLC_ARR_TAG;
+  assign sctl_ev_tecc_loc        = sctl_rec_report ?
+      {{(11 - ROW_W) {1'b0}}, sctl_rec_err_bank, sctl_rec_err_row} :
+      {{(12 - ROW_W) {1'b0}}, sctl_ecc_bank_s8, sctl_ecc_row_s8};
+  assign sctl_ev_tecc_line_valid = !sctl_rec_report && sctl_ecc_line_valid_s8;
   assign sctl_ev_tecc_line       = {sctl_ecc_tag_s8, sctl_ecc_la_low};
-  assign sctl_ev_tecc_syndrome   = {1'b0, sctl_ecc_syndrome_s8};
+  assign sctl_ev_tecc_syndrome   = sctl_rec_report ? 8'd0 : {1'b0, sctl_ecc_syndrome_s8};
 
 endmodule

@@ -494,6 +494,10 @@ module bslc_sctl_dec #(
   // the rows the op read.
   wire [      BANKS*ST_W-1:0] sctl_rdata_s7;
   wire [     BANKS*OWN_W-1:0] sctl_owner_s7;
+  wire [     BANKS*OWN_W-1:0] sctl_tag_owner_s7;
+  wire [     BANKS*ROW_W-1:0] sctl_bank_rows_s5;
+  wire [     BANKS*ROW_W-1:0] sctl_bank_rows_s7;
+  wire [     BANKS*ROW_W-1:0] sctl_bank_rows_s8;
   wire [           BANKS-1:0] sctl_tag_we_s8;
   wire [      BANKS*TE_W-1:0] sctl_tag_entry_s8;
   wire [     BANKS*ROW_W-1:0] sctl_tag_waddr_s8;
@@ -512,6 +516,12 @@ module bslc_sctl_dec #(
       };
 
       assign sctl_owner_new_s8[OWN_W*g+:OWN_W] = bank_owner;
+      assign sctl_tag_owner_s7[OWN_W*g+:OWN_W] = {
+        sctl_rdata_s7[ST_W*g+BSLC_TE_VALID_BIT], sctl_rdata_s7[ST_W*g+BSLC_TE_PART_LSB+:BSLC_PART_W]
+      };
+      assign sctl_bank_rows_s5[ROW_W*g+:ROW_W] = sctl_rows_s5[ROW_W*SKEW+:ROW_W];
+      assign sctl_bank_rows_s7[ROW_W*g+:ROW_W] = sctl_rows_s7[ROW_W*SKEW+:ROW_W];
+      assign sctl_bank_rows_s8[ROW_W*g+:ROW_W] = sctl_rows_s8[ROW_W*SKEW+:ROW_W];
       assign sctl_fptr_s7[DENT_W*g+:DENT_W] = sctl_rdata_s7[ST_W*g+BSLC_TE_FPTR_LSB+:DENT_W];
 
       bslc_secded_enc #(
@@ -527,7 +537,6 @@ module bslc_sctl_dec #(
       wire [ROW_W-1:0] bank_waddr = sctl_init_busy_q ? sctl_init_row_q :
           sctl_tag_waddr_s8[ROW_W*g+:ROW_W];
       wire [ST_W-1:0] bank_wdata = sctl_init_busy_q ? {ST_W{1'b0}} : {bank_check, bank_entry};
-      wire [OWN_W-1:0] bank_owner_wdata = sctl_init_busy_q ? {OWN_W{1'b0}} : bank_owner;
 
       bslc_ram_1r1w #(
           .WIDTH(ST_W),
@@ -540,19 +549,6 @@ module bslc_sctl_dec #(
           .re   (sctl_v_s5),
           .raddr(sctl_rows_s5[ROW_W*SKEW+:ROW_W]),
           .rdata(sctl_rdata_s7[ST_W*g+:ST_W])
-      );
-
-      bslc_ram_1r1w #(
-          .WIDTH(OWN_W),
-          .DEPTH(ROWS)
-      ) u_owner_ram (
-          .clk  (clk),
-          .we   (bank_we),
-          .waddr(bank_waddr),
-          .wdata(bank_owner_wdata),
-          .re   (sctl_v_s5),
-          .raddr(sctl_rows_s5[ROW_W*SKEW+:ROW_W]),
-          .rdata(sctl_owner_s7[OWN_W*g+:OWN_W])
       );
     end
   endgenerate
@@ -1256,16 +1252,36 @@ module bslc_sctl_dec #(
   assign sctl_fetch_merge   = dopq_out[SCTL_Q_MERGE_BIT];
   assign sctl_fetch_part    = dopq_out[SCTL_Q_PART_LSB+:4];
 
-  // OCCUPANCY
+  // OWNER RECORDS AND OCCUPANCY
+  wire             sctl_rec_err_valid;
+  wire [      4:0] sctl_rec_err_bank;
+  wire [ROW_W-1:0] sctl_rec_err_row;
+
   bslc_sctl_occ #(
-      .BANKS(BANKS)
+      .BANKS(BANKS),
+      .ROWS (ROWS),
+      .ROW_W(ROW_W)
   ) u_occ (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .occ_we (sctl_tag_we_s8),
-      .occ_old(sctl_owner_s8),
-      .occ_new(sctl_owner_new_s8),
-      .occ    (occ)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_busy    (sctl_init_busy_q),
+      .init_row     (sctl_init_row_q),
+      .rec_re_s5    (sctl_v_s5),
+      .rec_rows_s5  (sctl_bank_rows_s5),
+      .rec_valid_s7 (sctl_v_s7),
+      .rec_rows_s7  (sctl_bank_rows_s7),
+      .tag_owner_s7 (sctl_tag_owner_s7),
+      .rec_owner_s7 (sctl_owner_s7),
+      .occ_we       (sctl_tag_we_s8),
+      .occ_waddr    (sctl_tag_waddr_s8),
+      .occ_old      (sctl_owner_s8),
+      .occ_new      (sctl_owner_new_s8),
+      .rec_rows_s8  (sctl_bank_rows_s8),
+      .tag_err_s8   (sctl_ecc_valid_s8),
+      .rec_err_valid(sctl_rec_err_valid),
+      .rec_err_bank (sctl_rec_err_bank),
+      .rec_err_row  (sctl_rec_err_row),
+      .occ          (occ)
   );
 
   // LOST DIRTY DATA
@@ -1308,13 +1324,19 @@ module bslc_sctl_dec #(
   assign sctl_ev_hit_part        = sctl_req_s8[BSLC_REQ_PART_LSB+:BSLC_PART_W];
   assign sctl_ev_miss_valid      = sctl_ev_miss_s8;
   assign sctl_ev_miss_part       = sctl_req_s8[BSLC_REQ_PART_LSB+:BSLC_PART_W];
-  assign sctl_ev_tecc_valid      = sctl_ecc_valid_s8;
-  assign sctl_ev_tecc_uncorr     = sctl_ecc_uncorr_s8;
-  assign sctl_ev_tecc_array      = sctl_ecc_array_s8;
-  assign sctl_ev_tecc_loc        = (sctl_ecc_array_s8 == BSLC_ARR_RPTR) ? sctl_ecc_rptr_loc :
-      sctl_ecc_tag_loc;
-  assign sctl_ev_tecc_line_valid = sctl_ecc_line_valid_s8;
+  wire [15:0] sctl_rec_loc = {{(11 - ROW_W) {1'b0}}, sctl_rec_err_bank, sctl_rec_err_row};
+
+  // A tag or pointer error wins over an owner-record error of the same op,
+  // whose record is then read and reported again by a later op.
+  wire sctl_rec_report = sctl_rec_err_valid && !sctl_ecc_valid_s8;
+
+  assign sctl_ev_tecc_valid      = sctl_ecc_valid_s8 || sctl_rec_err_valid;
+  assign sctl_ev_tecc_uncorr     = sctl_ecc_valid_s8 && sctl_ecc_uncorr_s8;
+  assign sctl_ev_tecc_array      = sctl_rec_report ? BSLC_ARR_OWNER : sctl_ecc_array_s8;
+  assign sctl_ev_tecc_loc        = sctl_rec_report ? sctl_rec_loc :
+      (sctl_ecc_array_s8 == BSLC_ARR_RPTR) ? sctl_ecc_rptr_loc : sctl_ecc_tag_loc;
+  assign sctl_ev_tecc_line_valid = !sctl_rec_report && sctl_ecc_line_valid_s8;
   assign sctl_ev_tecc_line       = {sctl_ecc_tag_s8, sctl_ecc_la_low};
-  assign sctl_ev_tecc_syndrome   = {1'b0, sctl_ecc_syndrome_s8};
+  assign sctl_ev_tecc_syndrome   = sctl_rec_report ? 8'd0 : {1'b0, sctl_ecc_syndrome_s8};
 
 endmodule
