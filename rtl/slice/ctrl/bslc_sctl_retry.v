@@ -137,15 +137,14 @@ module bslc_sctl_retry #(
   end
 
   // OLDEST READY
-  // The registered test lags by a cycle. A lock holder cannot take back a
-  // lock of the same generation, but an older entry whose replay has just
-  // failed waits again, so that case is also tested on current state. This
-  // keeps a younger replay of the line from issuing ahead of the older one.
-  // Two picks run side by side, with and without the current head, because
-  // whether S0 takes the head is known late in the cycle.
+  // The pick reads flops only. The registered holder test lags by a cycle,
+  // which is safe for a lock holder, since it cannot take back a lock of the
+  // same generation. An older entry of the line whose replay has just failed
+  // waits again, so a head that waits on it is held back at the offer (see
+  // below), on current state. Two picks run side by side, with and without
+  // the current head, because whether S0 takes the head is known late.
   reg  [      4:0] head_slot_q;
-  wire [DEPTH-1:0] retry_ready = retry_ready_q & retry_valid_q & ~retry_inflight_q &
-      ~retry_entry_held;
+  wire [DEPTH-1:0] retry_ready = retry_ready_q & retry_valid_q & ~retry_inflight_q;
   wire [DEPTH-1:0] retry_ready_rest = retry_ready & ~(RETRY_ONE << head_slot_q);
   reg  [      4:0] retry_first_c;
   reg  [      4:0] retry_rest_c;
@@ -164,8 +163,8 @@ module bslc_sctl_retry #(
 
   // REPLAY HEAD
   // The oldest ready entry is registered with its request, so that S0 and the
-  // IDF behind it start from flops. An older entry of the same line whose
-  // replay failed in the meantime blocks the head for a cycle, as above.
+  // IDF behind it start from flops. An older entry of the same line that is
+  // waiting again blocks the head, until the registered test drops it.
   wire [     4:0] head_first = retry_first_c;
   wire [     4:0] head_rest = retry_rest_c;
   wire [SEL_W-1:0] head_first_fields = {
