@@ -126,7 +126,7 @@ bind bslc_sctl_dec bslc_sctl_dec_excl_chk #(
     .mshr_line     (u_mshr.mshr_line_q),
     .mshr_way      (u_mshr.mshr_way_q),
     .mshr_row      (u_mshr.mshr_row_q),
-    .mshr_skew     (u_mshr.mshr_skew_q),
+    .mshr_skew     (u_mshr.mshr_skew),
     .mshr_dent_lock(u_mshr.mshr_dent_lock),
     .mshr_dent     (u_mshr.mshr_dent),
     .trk_busy      (u_reloc.trk_busy_q),

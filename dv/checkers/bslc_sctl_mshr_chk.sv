@@ -66,7 +66,7 @@ bind bslc_sctl_mshr bslc_sctl_mshr_chk #(
     .line       (mshr_line_q),
     .way        (mshr_way_q),
     .row        (mshr_row_q),
-    .skew       (mshr_skew_q),
+    .skew       (mshr_skew),
     .dent_lock  (mshr_dent_lock),
     .dent       (mshr_dent),
     .alloc_valid(mshr_alloc_valid),

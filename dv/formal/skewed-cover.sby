@@ -13,16 +13,6 @@ hierarchy -top bslc_fv_sctl
 proc
 flatten
 
-# The front end drops the three decoupled-only MSHR registers of this build
-# and leaves them undefined, where the RTL resets them and never sets them.
-# They are tied to their reset value so that no MSHR pass is requested.
-connect -unset u_sctl.u_mshr.mshr_evict_req_q
-connect -unset u_sctl.u_mshr.mshr_evict_pend_q
-connect -unset u_sctl.u_mshr.mshr_skew_q
-connect -set u_sctl.u_mshr.mshr_evict_req_q 0
-connect -set u_sctl.u_mshr.mshr_evict_pend_q 0
-connect -set u_sctl.u_mshr.mshr_skew_q 0
-
 # Every other undefined bit, the free probes among them, is a free input.
 setundef -anyseq
 prep -top bslc_fv_sctl

@@ -161,6 +161,8 @@ module tb_sctl_mshr_dec;
   } mshr_t;
 
   mshr_t         m_q                  [MSHRS];
+  bit            pick_valid = 1'b0;  // pass offered to S0, picked a cycle ahead
+  int            pick_idx = 0;
   int            s8_idx               [    $];  // passes on their way to S8
   longint        s8_due               [    $];
   int            ring                 [    $];  // victim data entries in commit order
@@ -200,10 +202,20 @@ module tb_sctl_mshr_dec;
     return d;
   endfunction
 
+  // The next pick is the lowest request other than the current pick. It
+  // replaces the current pick when that is taken or when there is none.
+  function automatic int next_pick();
+    int next = -1;
+    for (int i = MSHRS - 1; i >= 0; i--)
+    if ((m_q[i].inval_req || m_q[i].evict_req) && !(pick_valid && i == pick_idx)) next = i;
+    return next;
+  endfunction
+
   // EXPECTED OUTPUTS OF THE CURRENT STATE
   task automatic check_outputs();
-    int want = -1;
-    for (int i = MSHRS - 1; i >= 0; i--) if (m_q[i].inval_req || m_q[i].evict_req) want = i;
+    int want = pick_valid ? pick_idx : -1;
+    if (want >= 0 && !(m_q[want].inval_req || m_q[want].evict_req))
+      fail($sformatf("pass of MSHR %0d offered without a request", want));
     if (mshr_pass_req !== (want >= 0)) fail($sformatf("pass request %0b", mshr_pass_req));
     if (want >= 0 && mshr_pass_req) begin
       if (mshr_pass_idx !== want)
@@ -268,7 +280,7 @@ module tb_sctl_mshr_dec;
     end
 
     // S0 take
-    for (int i = MSHRS - 1; i >= 0; i--) if (m_q[i].inval_req || m_q[i].evict_req) want = i;
+    if (pick_valid) want = pick_idx;
     if (want >= 0 && $urandom_range(2, 0) != 0) begin
       mshr_pass_take = 1'b1;
     end
@@ -360,6 +372,11 @@ module tb_sctl_mshr_dec;
     loc_exp_valid = 1'b1;
 
     // MODEL UPDATE AT THE EDGE
+    if (mshr_pass_take || !pick_valid) begin
+      int next = next_pick();
+      pick_valid = (next >= 0);
+      pick_idx   = pick_valid ? next : 0;
+    end
     if (mshr_pass_take) begin
       m_q[want].inval_req = 1'b0;
       m_q[want].evict_req = 1'b0;

@@ -90,9 +90,13 @@ module bslc_sctl_mshr #(
   reg [31:0] mshr_line_q[0:MSHRS-1];
   reg [3:0] mshr_way_q[0:MSHRS-1];
   reg [ROW_W-1:0] mshr_row_q[0:MSHRS-1];
-  reg [MSHRS-1:0] mshr_skew_q;  // decoupled build, way and row as above
-  reg [MSHRS-1:0] mshr_evict_req_q;  // an evict pass is to be issued
-  reg [MSHRS-1:0] mshr_evict_pend_q;  // the evict pass has not committed
+
+  // Evict pass state, decoupled build only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MSHRS-1:0] mshr_skew;  // way and row as above, for the decoupled compare
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MSHRS-1:0] mshr_evict_req;  // an evict pass is to be issued
+  wire [MSHRS-1:0] mshr_evict_pend;  // the evict pass has not committed
 
   wire mshr_done_fail = sdat_mshr_done && (sdat_mshr_done_resp != BSLC_RESP_OKAY) &&
       mshr_install_q[sdat_mshr_done_idx];
@@ -121,7 +125,7 @@ module bslc_sctl_mshr #(
       if (mshr_pass_take) begin
         mshr_pending_q[mshr_pass_idx] <= 1'b0;
       end
-      if (mshr_pass_again && !mshr_evict_pend_q[mshr_pass_idx_s8]) begin
+      if (mshr_pass_again && !mshr_evict_pend[mshr_pass_idx_s8]) begin
         mshr_pending_q[mshr_pass_idx_s8] <= 1'b1;
       end
       if (mshr_pass_release) begin
@@ -144,53 +148,93 @@ module bslc_sctl_mshr #(
     end
   end
 
-  // EVICT PASS STATE
-  // A pass that replays goes again as the kind it was, and a redraw after an
-  // uncorrectable reverse pointer issues a new evict pass for the new entry.
+  // PASS SELECT
+  // The pass offered to S0 is picked a cycle ahead from the registered
+  // requests and registered with its line. Only a take clears a request, so
+  // a registered pick that was not taken is still requested. The next pick
+  // leaves out the current one, and the late take only chooses between the
+  // two.
+  wire [MSHRS-1:0] mshr_pass_vec = mshr_pending_q | mshr_evict_req;
+  reg              mshr_pick_valid_q;
+  reg  [      5:0] mshr_pick_idx_q;
+  reg  [     31:0] mshr_pick_line_q;
+  reg  [MSHRS-1:0] mshr_next_vec;
+  reg  [      5:0] mshr_next_idx_c;
+  always @* begin
+    mshr_next_vec = mshr_pass_vec;
+    if (mshr_pick_valid_q) begin
+      mshr_next_vec[mshr_pick_idx_q] = 1'b0;
+    end
+    mshr_next_idx_c = 6'd0;
+    for (m = MSHRS - 1; m >= 0; m = m - 1) begin
+      if (mshr_next_vec[m]) begin
+        mshr_next_idx_c = m[5:0];
+      end
+    end
+  end
+
+  wire mshr_pick_move = mshr_pass_take || !mshr_pick_valid_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mshr_skew_q       <= {MSHRS{1'b0}};
-      mshr_evict_req_q  <= {MSHRS{1'b0}};
-      mshr_evict_pend_q <= {MSHRS{1'b0}};
-    end else if (BUILD == BSLC_BUILD_DECOUPLED) begin
-      if (mshr_alloc_valid) begin
-        mshr_skew_q[mshr_alloc_idx]       <= mshr_alloc_skew;
-        mshr_evict_req_q[mshr_alloc_idx]  <= mshr_alloc_evict;
-        mshr_evict_pend_q[mshr_alloc_idx] <= mshr_alloc_evict;
-      end
-      if (mshr_pass_take) begin
-        mshr_evict_req_q[mshr_pass_idx] <= 1'b0;
-      end
-      if ((mshr_pass_again || mshr_evict_redraw) && mshr_evict_pend_q[mshr_pass_idx_s8] &&
-          !mshr_evict_done) begin
-        mshr_evict_req_q[mshr_pass_idx_s8] <= 1'b1;
-      end
-      if (mshr_evict_done) begin
-        mshr_evict_pend_q[mshr_pass_idx_s8] <= 1'b0;
-      end
+      mshr_pick_valid_q <= 1'b0;
+      mshr_pick_idx_q   <= 6'd0;
+    end else if (mshr_pick_move) begin
+      mshr_pick_valid_q <= |mshr_next_vec;
+      mshr_pick_idx_q   <= mshr_next_idx_c;
     end
   end
 
-  // PASS SELECT
-  reg [5:0] mshr_pass_idx_c;
-  always @* begin
-    mshr_pass_idx_c = 6'd0;
-    for (m = MSHRS - 1; m >= 0; m = m - 1) begin
-      if (mshr_pending_q[m] || mshr_evict_req_q[m]) begin
-        mshr_pass_idx_c = m[5:0];
-      end
+  always @(posedge clk) begin
+    if (mshr_pick_move) begin
+      mshr_pick_line_q <= mshr_line_q[mshr_next_idx_c];
     end
   end
 
-  assign mshr_pass_req  = |(mshr_pending_q | mshr_evict_req_q);
-  assign mshr_pass_idx  = mshr_pass_idx_c;
-  assign mshr_pass_line = mshr_line_q[mshr_pass_idx_c];
+  assign mshr_pass_req  = mshr_pick_valid_q;
+  assign mshr_pass_idx  = mshr_pick_idx_q;
+  assign mshr_pass_line = mshr_pick_line_q;
 
   // DECOUPLED HOLDER STATE AND PASS FIELDS
   generate
     if (BUILD == BSLC_BUILD_DECOUPLED) begin : g_dent
+      reg [MSHRS-1:0] mshr_skew_q;
+      reg [MSHRS-1:0] mshr_evict_req_q;
+      reg [MSHRS-1:0] mshr_evict_pend_q;
       reg [DENT_W-1:0] mshr_dent_q[0:MSHRS-1];
       reg [      53:0] mshr_op_q  [0:MSHRS-1];
+
+      // EVICT PASS STATE
+      // A pass that replays goes again as the kind it was, and a redraw after
+      // an uncorrectable reverse pointer issues a new evict pass for the new
+      // entry.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mshr_skew_q       <= {MSHRS{1'b0}};
+          mshr_evict_req_q  <= {MSHRS{1'b0}};
+          mshr_evict_pend_q <= {MSHRS{1'b0}};
+        end else begin
+          if (mshr_alloc_valid) begin
+            mshr_skew_q[mshr_alloc_idx]       <= mshr_alloc_skew;
+            mshr_evict_req_q[mshr_alloc_idx]  <= mshr_alloc_evict;
+            mshr_evict_pend_q[mshr_alloc_idx] <= mshr_alloc_evict;
+          end
+          if (mshr_pass_take) begin
+            mshr_evict_req_q[mshr_pass_idx] <= 1'b0;
+          end
+          if ((mshr_pass_again || mshr_evict_redraw) && mshr_evict_pend_q[mshr_pass_idx_s8] &&
+              !mshr_evict_done) begin
+            mshr_evict_req_q[mshr_pass_idx_s8] <= 1'b1;
+          end
+          if (mshr_evict_done) begin
+            mshr_evict_pend_q[mshr_pass_idx_s8] <= 1'b0;
+          end
+        end
+      end
+
+      assign mshr_skew       = mshr_skew_q;
+      assign mshr_evict_req  = mshr_evict_req_q;
+      assign mshr_evict_pend = mshr_evict_pend_q;
 
       always @(posedge clk) begin
         if (mshr_alloc_valid) begin
@@ -209,18 +253,18 @@ module bslc_sctl_mshr #(
 
       assign mshr_dent_lock = mshr_valid_q & mshr_install_q;
       assign mshr_evict_pending = mshr_valid_q & mshr_evict_pend_q;
-      assign mshr_pass_sub = mshr_pending_q[mshr_pass_idx_c] ? SCTL_PASS_INVAL : SCTL_PASS_EVICT;
-      assign mshr_pass_dent = mshr_dent_q[mshr_pass_idx_c];
+      assign mshr_pass_sub = mshr_pending_q[mshr_pick_idx_q] ? SCTL_PASS_INVAL : SCTL_PASS_EVICT;
+      assign mshr_pass_dent = mshr_dent_q[mshr_pick_idx_q];
       // The AUX row field is 10 bits wide at every size.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [ROW_W+9:0] mshr_pass_row_ext = {10'd0, mshr_row_q[mshr_pass_idx_c]};
+      wire [ROW_W+9:0] mshr_pass_row_ext = {10'd0, mshr_row_q[mshr_pick_idx_q]};
       /* verilator lint_on UNUSEDSIGNAL */
       assign mshr_pass_aux = {
-        mshr_skew_q[mshr_pass_idx_c], mshr_way_q[mshr_pass_idx_c], mshr_pass_row_ext[9:0]
+        mshr_skew_q[mshr_pick_idx_q], mshr_way_q[mshr_pick_idx_q], mshr_pass_row_ext[9:0]
       };
-      assign mshr_pass_reqw = mshr_op_q[mshr_pass_idx_c][47:0];
-      assign mshr_pass_wslot = mshr_op_q[mshr_pass_idx_c][52:48];
-      assign mshr_pass_wfull = mshr_op_q[mshr_pass_idx_c][53];
+      assign mshr_pass_reqw = mshr_op_q[mshr_pick_idx_q][47:0];
+      assign mshr_pass_wslot = mshr_op_q[mshr_pick_idx_q][52:48];
+      assign mshr_pass_wfull = mshr_op_q[mshr_pick_idx_q][53];
       // The skewed way input is not used in this build.
       /* verilator lint_off UNUSEDSIGNAL */
       wire mshr_unused = ^mshr_alloc_way;
@@ -228,8 +272,11 @@ module bslc_sctl_mshr #(
     end else begin : g_no_dent
       /* verilator lint_off UNUSEDSIGNAL */
       wire mshr_unused = ^{mshr_alloc_bank, mshr_alloc_dent, mshr_alloc_op, mshr_alloc_evict,
-                           mshr_evict_done, mshr_evict_redraw, mshr_redraw_dent, mshr_skew_q};
+                           mshr_evict_done, mshr_evict_redraw, mshr_redraw_dent, mshr_alloc_skew};
       /* verilator lint_on UNUSEDSIGNAL */
+      assign mshr_skew          = {MSHRS{1'b0}};
+      assign mshr_evict_req     = {MSHRS{1'b0}};
+      assign mshr_evict_pend    = {MSHRS{1'b0}};
       assign mshr_dent          = {(MSHRS * DENT_W) {1'b0}};
       assign mshr_dent_lock     = {MSHRS{1'b0}};
       assign mshr_evict_pending = {MSHRS{1'b0}};
@@ -264,8 +311,8 @@ module bslc_sctl_mshr #(
         mshr_loc_lock_c = {LBANKS{1'b0}};
         for (m = 0; m < MSHRS; m = m + 1) begin
           mshr_loc_match_c[m] = mshr_valid_q[m] && mshr_install_q[m] &&
-              (mshr_cmp_rows_s6[ROW_W*mshr_skew_q[m]+:ROW_W] == mshr_row_q[m]);
-          mshr_bank_c = {1'b0, mshr_way_q[m]} + (mshr_skew_q[m] ? 5'd12 : 5'd0);
+              (mshr_cmp_rows_s6[ROW_W*mshr_skew[m]+:ROW_W] == mshr_row_q[m]);
+          mshr_bank_c = {1'b0, mshr_way_q[m]} + (mshr_skew[m] ? 5'd12 : 5'd0);
           if (mshr_loc_match_c[m]) begin
             mshr_loc_lock_c[mshr_bank_c] = 1'b1;
           end
