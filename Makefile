@@ -16,14 +16,28 @@ LINT_WAIVERS = rtl/lint/waivers.vlt
 BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
-.PHONY: all lint test elab perf verilator idf-vectors idf-check regmap regmap-check clean synth \
+.PHONY: all lint lint-mismatch test elab perf verilator idf-vectors idf-check regmap regmap-check clean synth \
   synth-slice synth-decoupled synth-slice-decoupled pnr equiv equiv-synth equiv-route formal \
   coverage coverage-report coverage-annotate
 
 all: lint test elab
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-mismatch
+
+# Each file list read with the other build's BUILD must stop at the build check.
+MISMATCH_LOG = $(BUILD_DIR)/lint/mismatch
+lint-mismatch:
+	mkdir -p $(BUILD_DIR)/lint
+	! $(VERILATOR) --lint-only --top-module $(TOP) -GBUILD=$(BUILD_PARAM_decoupled) \
+	  -f rtl/bslc_skewed.f > $(MISMATCH_LOG)-skewed-v.log 2>&1
+	! $(VERILATOR) --lint-only --top-module $(TOP) -GBUILD=$(BUILD_PARAM_skewed) \
+	  -f rtl/bslc_decoupled.f > $(MISMATCH_LOG)-decoupled-v.log 2>&1
+	! $(SLANG) --top $(TOP) -G BUILD=$(BUILD_PARAM_decoupled) -f rtl/bslc_skewed.f \
+	  > $(MISMATCH_LOG)-skewed-s.log 2>&1
+	! $(SLANG) --top $(TOP) -G BUILD=$(BUILD_PARAM_skewed) -f rtl/bslc_decoupled.f \
+	  > $(MISMATCH_LOG)-decoupled-s.log 2>&1
+	grep -l bslc_build_does_not_match_file_list $(MISMATCH_LOG)-*.log | wc -l | grep -qx 4
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GBUILD=$(BUILD_PARAM_$*) \

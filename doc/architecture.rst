@@ -50,7 +50,8 @@ Units
      - Yes. Both key slots are built, and the next-key slot is used only
        during transitions.
    * - Slice control (tag pipeline, hazards, MSHRs, victim selection)
-     - ``bslc_sctl`` (skewed), ``bslc_sctl_dec`` (decoupled), ``bslc_sctl_*``
+     - ``bslc_sctl`` (skewed), ``bslc_sctl_dec`` (decoupled),
+       ``bslc_sctl_core`` (both), ``bslc_sctl_*``
      - Yes, both builds.
    * - Slice data (data array, data pipeline, fill and writeback)
      - ``bslc_sdat_*``
@@ -322,12 +323,20 @@ choice is made by the define ``BSLC_DECOUPLED`` of the decoupled file list
 rather than by a generate block, because a generate block would add a scope
 to the instance path that the testbench uses for the arrays. The ``BUILD``
 parameter must match the file list, since the register block reports it.
+Each control top checks it and, on a mismatch, instantiates a module that no
+file list holds, so lint, elaboration and synthesis stop there.
 
-The control top holds the key slots, the epoch view, the tag clear after
-reset, the 24 tag banks with their owner records and the reverse-pointer
-array. The issue stage, the tag pipeline, the MSHRs, the writeback-tracker
-table, the retry FIFO, the poisoned-line table and the data-op queue are the
-skewed units, extended under their ``BUILD`` parameter.
+The units that both builds share sit once in ``bslc_sctl_core``, which each
+top instantiates as ``u_core``: the key slots, the epoch view, the tag clear
+after reset, the issue stage, the tag pipeline, the retry FIFO, the
+poisoned-line table, the keyed generator, the maintenance engine, the
+data-op queue, the lost-data flag and the event outputs. The build's own
+top holds what differs: the tag banks (24 in this build, with the
+reverse-pointer array), the owner records and occupancy counters
+(``bslc_sctl_occ``), the MSHRs and writeback trackers, the data-entry locks
+and draw, relocation and the S7 decision. The MSHRs and the writeback
+trackers are the skewed units, extended under their ``BUILD`` parameter, and
+the registers that only the decoupled build uses are generated only there.
 
 * Bank ``b`` holds way ``b % 12`` of skew ``b / 12``. All twelve banks of a
   skew are read at the row of that skew. A bank is written at the row that
@@ -392,7 +401,10 @@ The tag pipeline takes one operation per cycle.
        buffer's occupancy, so no path runs from the S4 compares to S0. The
        oldest ready retry entry is picked in the cycle before and registered
        with its request, so the replay and the IDF behind it start from
-       flops.
+       flops. The MSHR pass is picked the same way: the lowest requesting
+       MSHR other than the one offered is registered with its line, and it
+       replaces the offered pass when S0 takes that pass or none is offered.
+       A new pass request is therefore offered two cycles after it is set.
    * - I1 to I3
      - IDF of the tag under both key slots in parallel, two rounds per stage.
        An evict pass reads the reverse pointer here.
@@ -563,11 +575,23 @@ Hazards
   after it, so a release between S6 and S8 is never missed. A new request
   for a line that has a retry entry also goes to the retry FIFO, so it
   cannot overtake. Ready entries replay through S0 in order and back to
-  back, with the IDF recomputed. The registered head is held back for a
-  cycle when an older entry of its line has just failed its replay. An entry leaves when its replay commits. A
+  back, with the IDF recomputed. An entry leaves when its replay commits. A
   replay that meets a lock again updates its holder and stays, and a younger
   replay of the same line behind it is squashed at S8 and stays. An MSHR
   freed while the oldest entry waits for one is kept for it.
+* Replay head. Each entry has a registered ready bit, written in every
+  cycle with the level test of its holder on that cycle's state (the entry
+  is valid, not in flight, and its holder no longer holds the matching
+  lock). The head for the next cycle is the oldest entry whose ready bit is
+  set and that is valid and not in flight, leaving out the current head
+  when S0 takes it in this cycle, and it is registered with its request. A
+  holder released in cycle t therefore gives a ready bit in t + 1 and a
+  replay at S0 in t + 2 at the earliest. The head is not offered to S0
+  while it waits on an older entry of its line that is valid, not in
+  flight and of the generation the head recorded, tested on current state.
+  Such a head can be picked again for up to two cycles after the older
+  entry failed, until its ready bit drops, and is held back each time, so
+  the younger entry never passes the older one.
 
 Line-level locks, the retry FIFO and per-bank RAW checks follow the
 reference study (Section IV-A, Common Hardware Changes, and Section III-C,

@@ -47,6 +47,7 @@ rtl/slice/ctrl/bslc_sctl_retry.v
 rtl/slice/ctrl/bslc_sctl_wbt.v
 rtl/slice/ctrl/bslc_sctl_draw.v
 rtl/slice/ctrl/bslc_sctl_dlock.v
+rtl/slice/ctrl/bslc_sctl_core.v
 rtl/slice/ctrl/bslc_sctl_dec.v
 rtl/common/bslc_ram_1rw.v
 rtl/slice/data/bslc_sdat_dopq.v

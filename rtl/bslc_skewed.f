@@ -41,6 +41,7 @@ rtl/slice/ctrl/bslc_sctl_poison.v
 rtl/slice/ctrl/bslc_sctl_prng.v
 rtl/slice/ctrl/bslc_sctl_retry.v
 rtl/slice/ctrl/bslc_sctl_wbt.v
+rtl/slice/ctrl/bslc_sctl_core.v
 rtl/slice/ctrl/bslc_sctl.v
 rtl/common/bslc_ram_1rw.v
 rtl/slice/data/bslc_sdat_dopq.v

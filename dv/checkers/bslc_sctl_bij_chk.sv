@@ -136,7 +136,7 @@ bind bslc_sctl_dec bslc_sctl_bij_chk #(
 ) u_bij_chk (
     .clk               (clk),
     .rst_n             (rst_n),
-    .init_done         (sctl_init_done_q),
+    .init_done         (u_core.sctl_init_done_q),
     .tags              ({
         g_bank[0].u_tag_ram.mem,
         g_bank[1].u_tag_ram.mem,
@@ -167,7 +167,7 @@ bind bslc_sctl_dec bslc_sctl_bij_chk #(
     .mshr_evict_pending(u_mshr.mshr_evict_pending),
     .mshr_way          (u_mshr.mshr_way_q),
     .mshr_row          (u_mshr.mshr_row_q),
-    .mshr_skew         (u_mshr.mshr_skew_q)
+    .mshr_skew         (u_mshr.mshr_skew)
 );
 
 bind bslc_sctl_dec bslc_sctl_resid_chk #(
@@ -177,7 +177,7 @@ bind bslc_sctl_dec bslc_sctl_resid_chk #(
 ) u_resid_chk (
     .clk      (clk),
     .rst_n    (rst_n),
-    .init_done(sctl_init_done_q),
+    .init_done(u_core.sctl_init_done_q),
     .tags     ({
         g_bank[0].u_tag_ram.mem,
         g_bank[1].u_tag_ram.mem,

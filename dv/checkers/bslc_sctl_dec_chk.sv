@@ -227,7 +227,7 @@ bind bslc_sctl_dec bslc_sctl_dec_chk #(
 ) u_sctl_dec_chk (
     .clk             (clk),
     .rst_n           (rst_n),
-    .init_busy       (sctl_init_busy_q),
+    .init_busy       (u_core.sctl_init_busy_q),
     .v_s7            (sctl_v_s7),
     .src_s7          (sctl_op_s7[SCTL_OP_SRC_LSB+:2]),
     .sub_s7          (sctl_op_s7[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W]),
@@ -251,6 +251,6 @@ bind bslc_sctl_dec bslc_sctl_dec_chk #(
     .rp_wdata_s8     (sctl_rp_wdata_s8),
     .cap_commit_s8   (sctl_cap_commit_s8),
     .cap_abandon_s8  (sctl_cap_abandon_s8),
-    .trans_active    (sctl_trans_q),
+    .trans_active    (u_core.sctl_trans_q),
     .reloc_ptr       (reloc_ptr)
 );

@@ -129,7 +129,7 @@ bind bslc_sctl bslc_sctl_resid_chk #(
 ) u_resid_chk (
     .clk      (clk),
     .rst_n    (rst_n),
-    .init_done(sctl_init_done_q),
+    .init_done(u_core.sctl_init_done_q),
     .tags     ({
         g_bank[0].u_tag_ram.mem,
         g_bank[1].u_tag_ram.mem,

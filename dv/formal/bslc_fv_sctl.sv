@@ -300,7 +300,7 @@ module bslc_fv_sctl #(
       cover (u_sctl.u_mshr.mshr_valid_q != '0);
       cover (&u_sctl.u_mshr.mshr_valid_q);
       cover (u_sctl.sctl_retry_push_s8);
-      cover (u_sctl.sctl_take_replay);
+      cover (u_sctl.u_core.sctl_take_replay);
       cover (kc_trans_active);
     end
   end

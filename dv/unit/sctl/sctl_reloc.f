@@ -20,6 +20,7 @@ rtl/slice/ctrl/bslc_sctl_lookup.v
 rtl/slice/ctrl/bslc_sctl_decide_mnt.v
 rtl/slice/ctrl/bslc_sctl_decide.v
 rtl/slice/ctrl/bslc_sctl_mnt.v
+rtl/slice/ctrl/bslc_sctl_core.v
 rtl/slice/ctrl/bslc_sctl.v
 dv/model/bslc_tb_pkg.sv
 dv/checkers/bslc_fifo_chk.sv

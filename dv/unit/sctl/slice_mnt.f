@@ -22,6 +22,7 @@ rtl/slice/ctrl/bslc_sctl_lookup.v
 rtl/slice/ctrl/bslc_sctl_decide_mnt.v
 rtl/slice/ctrl/bslc_sctl_decide.v
 rtl/slice/ctrl/bslc_sctl_mnt.v
+rtl/slice/ctrl/bslc_sctl_core.v
 rtl/slice/ctrl/bslc_sctl.v
 rtl/slice/data/bslc_sdat.v
 rtl/slice/data/bslc_sdat_dopq.v

@@ -614,8 +614,8 @@ module tb_sctl_harness #(
     if (rst_n) begin
       dut_hits += int'(ev_hit_valid);
       dut_misses += int'(ev_miss_valid);
-      if (dut.sctl_raw_stall && dut.sctl_v_s4) raw_stall_cycles++;
-      if (int'(dut.retry_count) > max_retry) max_retry = int'(dut.retry_count);
+      if (dut.u_core.sctl_raw_stall && dut.u_core.sctl_v_s4) raw_stall_cycles++;
+      if (int'(dut.u_core.retry_count) > max_retry) max_retry = int'(dut.u_core.retry_count);
       if (dut.sctl_v_s8 && dut.sctl_act_s8 == 2'd2) squashes++;
       if (dut.sctl_v_s7 && dut.dopq_lock_s7) lock_retries++;
       poison_overflows += int'(ev_poison_ovf);
@@ -627,7 +627,7 @@ module tb_sctl_harness #(
         loss_from = q_pushed;
       end
       loss_arm = ev_poison_ovf || (ev_ecc_valid && ev_ecc_uncorr);
-      if (dut.u_issue.issue_dop_avail_q < 2 && !dut.u_issue.issue_in_empty) dop_credit_stalls++;
+      if (dut.u_core.u_issue.issue_dop_avail_q < 2 && !dut.u_core.u_issue.issue_in_empty) dop_credit_stalls++;
       if (dut.sctl_v_s7 && dut.u_decide.lk_act_retry && !dut.u_decide.lk_has_victim)
         no_victim_retries++;
       if (ev_ecc_valid) begin
@@ -1368,11 +1368,11 @@ module tb_sctl_harness #(
         while ((!commit_at.exists(x) || commit_at[x].size() < 3) && n < 20000) begin
           bit behind = 1'b0;
           for (int i = 0; i < RETRY_DEPTH; i++) begin
-            automatic int h = int'(dut.u_retry.retry_hold_idx_q[i][4:0]);
-            if (dut.u_retry.retry_valid_q[i] && !dut.u_retry.retry_inflight_q[i] &&
-                dut.u_retry.retry_hold_kind_q[i] == 3'd3 && dut.u_retry.retry_valid_q[h] &&
-                !dut.u_retry.retry_inflight_q[h] &&
-                dut.u_retry.retry_gen_q[h] != dut.u_retry.retry_hold_gen_q[i])
+            automatic int h = int'(dut.u_core.u_retry.retry_hold_idx_q[i][4:0]);
+            if (dut.u_core.u_retry.retry_valid_q[i] && !dut.u_core.u_retry.retry_inflight_q[i] &&
+                dut.u_core.u_retry.retry_hold_kind_q[i] == 3'd3 && dut.u_core.u_retry.retry_valid_q[h] &&
+                !dut.u_core.u_retry.retry_inflight_q[h] &&
+                dut.u_core.u_retry.retry_gen_q[h] != dut.u_core.u_retry.retry_hold_gen_q[i])
               behind = 1'b1;
           end
           run = behind ? run + 1 : 0;

@@ -844,7 +844,7 @@ module tb_sctl_reloc_harness #(
   // once that slot has been taken for a few cycles.
   always @(posedge clk) begin
     if (rst_n && gate_on) begin
-      full_cycles = (int'(dut.retry_count) == RETRY_DEPTH) ? full_cycles + 1 : 0;
+      full_cycles = (int'(dut.u_core.retry_count) == RETRY_DEPTH) ? full_cycles + 1 : 0;
       for (int g = 0; g < GATES; g++) begin
         if (!line_busy.exists(gate_tag[g])) sdat_wbt_valid[WBTS-1-PARKED-g] <= 1'b1;
         else if (full_cycles > 8) sdat_wbt_valid[WBTS-1-PARKED-g] <= 1'b0;
@@ -857,10 +857,10 @@ module tb_sctl_reloc_harness #(
       other_at_s8 <= dut.sctl_v_s8 && !dut.u_decide.dc_demand_q &&
           !dut.u_decide.dc_replay_src_q;
       if (dut.sctl_retry_push_s8 && dut.sctl_retry_new_s8) begin
-        if (dut.u_retry.retry_valid_q[dut.sctl_retry_slot_s8])
+        if (dut.u_core.u_retry.retry_valid_q[dut.sctl_retry_slot_s8])
           fail($sformatf("new retry entry of %h written over valid slot %0d",
                          dut.sctl_req_s8[47:16], dut.sctl_retry_slot_s8));
-        if (int'(dut.retry_count) == PARKED && other_at_s8) last_slot_pushes++;
+        if (int'(dut.u_core.retry_count) == PARKED && other_at_s8) last_slot_pushes++;
       end
     end
   end
@@ -883,9 +883,9 @@ module tb_sctl_reloc_harness #(
     run_for(PARKED);
     traffic_on = 1'b0;
     start = int'(cycle);
-    while (int'(dut.retry_count) != PARKED && int'(cycle) - start < 5000) @(posedge clk);
-    if (int'(dut.retry_count) != PARKED)
-      fail($sformatf("%0d retry entries parked, expected %0d", dut.retry_count, PARKED));
+    while (int'(dut.u_core.retry_count) != PARKED && int'(cycle) - start < 5000) @(posedge clk);
+    if (int'(dut.u_core.retry_count) != PARKED)
+      fail($sformatf("%0d retry entries parked, expected %0d", dut.u_core.retry_count, PARKED));
 
     // demands through the last slot while rows move
     pool = saved_pool[0:7];

@@ -542,8 +542,8 @@ module tb_slice_mnt;
   bit saw_addr;
   bit saw_rows;
   always @(posedge clk) begin
-    if (dut.u_sctl.u_mnt.mnt_state_q == ST_ADDR) saw_addr <= 1'b1;
-    if (dut.u_sctl.u_mnt.mnt_state_q == ST_ROWS) saw_rows <= 1'b1;
+    if (dut.u_sctl.u_core.u_mnt.mnt_state_q == ST_ADDR) saw_addr <= 1'b1;
+    if (dut.u_sctl.u_core.u_mnt.mnt_state_q == ST_ROWS) saw_rows <= 1'b1;
   end
 
   longint mnt_cycles;
@@ -922,7 +922,7 @@ module tb_slice_mnt;
       run_mnt(OP_CLEAN_INV, SC_RANGE, 4'd0, group_lo(0), group_hi(last));
       b_err_pct = 0;
       failed_wb.delete();
-      listed = $countones(dut.u_sctl.u_poison.poison_valid_q);
+      listed = $countones(dut.u_sctl.u_core.u_poison.poison_valid_q);
       if (lost.size() == 0 || listed != (lost.size() < 8 ? lost.size() : 8))
         fail($sformatf("%0d lost lines, %0d in the poisoned-line table", lost.size(), listed));
       foreach (lost[i]) ref_line[base + 32'(lost[i])] = mem_read(la_of(base + 32'(lost[i])));
@@ -931,11 +931,11 @@ module tb_slice_mnt;
         run_mnt(OP_INVAL, SC_PART, 4'(p), '0, '0);
         check_quiet($sformatf("invalidate partition %0d with poisoned lines", p));
       end
-      if ($countones(dut.u_sctl.u_poison.poison_valid_q) != listed)
+      if ($countones(dut.u_sctl.u_core.u_poison.poison_valid_q) != listed)
         fail("a partition invalidate changed the poisoned-line table");
       run_mnt(OP_INVAL, SC_RANGE, 4'd0, group_lo(0), group_hi(2000));
       if (!saw_rows) fail("the range of 2,001 groups did not walk the array");
-      if (dut.u_sctl.u_poison.poison_valid_q != 0) fail("the array walk left poisoned lines");
+      if (dut.u_sctl.u_core.u_poison.poison_valid_q != 0) fail("the array walk left poisoned lines");
       $display("poisoned lines: %0d lost, %0d listed and removed", lost.size(), listed);
     end
 

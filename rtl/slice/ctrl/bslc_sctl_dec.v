@@ -1,9 +1,7 @@
 // Slice control for the decoupled build: two-skew tag store, reverse pointers and global eviction.
 module bslc_sctl_dec #(
-    // The port list matches bslc_sctl, and BUILD is always the decoupled build here.
-    /* verilator lint_off UNUSEDPARAM */
+    // The port list matches bslc_sctl, and BUILD is only checked here.
     parameter BUILD       = 1,
-    /* verilator lint_on UNUSEDPARAM */
     parameter SLICE       = 0,
     parameter ROWS        = 1024,
     parameter MSHRS       = 64,
@@ -141,118 +139,45 @@ module bslc_sctl_dec #(
   localparam RPI_W = SCTL_RPI_W;
   localparam OWN_W = SCTL_OWNER_W;
   localparam PRNG_W = 9 + DENT_W;
-  localparam [31:0] LAST_ROW_WORD = ROWS - 1;
-  localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_WORD[ROW_W-1:0];
 
   integer b;
 
-  // KEY SLOTS
-  reg [127:0] sctl_key_a_q;
-  reg [127:0] sctl_key_b_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sctl_key_a_q <= 128'd0;
-      sctl_key_b_q <= 128'd0;
-    end else if (kc_key_valid) begin
-      if (kc_key_slot) begin
-        sctl_key_b_q <= kc_key;
-      end else begin
-        sctl_key_a_q <= kc_key;
-      end
+  // BUILD CHECK
+  // The file list chooses this control, and BUILD must agree with it, since
+  // the register block reports BUILD and the data side is built by it. A
+  // mismatch instantiates a module that no file list holds, so that lint,
+  // elaboration and synthesis stop at it.
+  generate
+    if (BUILD != BSLC_BUILD_DECOUPLED) begin : g_build_mismatch
+      bslc_build_does_not_match_file_list u_build_mismatch ();
     end
-  end
+  endgenerate
 
-  // EPOCH VIEW
-  // The epoch and the transition flag are taken one cycle late, as in the
-  // skewed build, so their port delay never meets the I3 compares or the S7
-  // decision.
-  reg sctl_epoch_q;
-  reg sctl_trans_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sctl_epoch_q <= 1'b0;
-      sctl_trans_q <= 1'b0;
-    end else begin
-      sctl_epoch_q <= kc_epoch;
-      sctl_trans_q <= kc_trans_active;
-    end
-  end
-
-  // TAG CLEAR AFTER RESET
-  // The reverse pointers are not cleared. The sequential draw hands out every
-  // data entry once, writing its pointer, before any evict pass reads one.
-  reg [ROW_W-1:0] sctl_init_row_q;
-  reg             sctl_init_busy_q;
-  reg             sctl_init_done_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sctl_init_row_q  <= {ROW_W{1'b0}};
-      sctl_init_busy_q <= 1'b1;
-      sctl_init_done_q <= 1'b0;
-    end else if (sctl_init_busy_q) begin
-      sctl_init_row_q <= sctl_init_row_q + 1'b1;
-      if (sctl_init_row_q == LAST_ROW) begin
-        sctl_init_busy_q <= 1'b0;
-        sctl_init_done_q <= 1'b1;
-      end
-    end
-  end
-
-  assign sl_init_done = sctl_init_done_q;
-
-  reg sctl_loss_q;
+  // SHARED UNITS
+  wire                 sctl_epoch;
+  wire                 sctl_trans;
+  wire                 sctl_init_busy;
+  wire [    ROW_W-1:0] sctl_init_row;
+  wire                 sctl_loss;
+  wire                 sctl_over_cap_s7;
 
   // Status kept for the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       mshr_free_any;
-  wire [5:0] retry_count;
+  wire                 mshr_free_any;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ISSUE
-  // Any pass, kept for the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                 sctl_take_pass;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                 sctl_take_mshr_pass;
-  wire                 sctl_take_wbt_pass;
-  wire                 sctl_take_mnt;
-  wire                 wbt_pass_req;
-  wire [          5:0] wbt_pass_idx;
-  wire [         31:0] wbt_pass_line;
-  wire                 mnt_req;
-  wire [          2:0] mnt_kind;
-  wire [         31:0] mnt_tag;
-  wire [    ROW_W-1:0] mnt_row;
-  wire [SCTL_DEC_BANK_W-1:0] mnt_bank;
-  wire                 mnt_data;
-  wire                 sctl_take_replay;
   wire                 sctl_take_demand;
   wire                 sctl_take_reloc;
-  wire                 sctl_take_any;
-  wire [SCTL_OP_W-1:0] sctl_op_s0;
-  wire [         31:0] sctl_tag_s0;
-
+  wire                 sctl_take_mshr_pass;
+  wire                 sctl_take_wbt_pass;
   wire                 sctl_v_i1;
-  wire                 sctl_v_i2;
-  wire                 sctl_v_i3;
-  wire [          2:0] sctl_s4_count;
-  // S4 state kept for the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                 sctl_v_s4;
-  wire                 sctl_s4_go;
-  wire [SCTL_OP_W-1:0] sctl_op_s4;
-  wire [SCTL_OP_W-1:0] sctl_op_s5;
-  wire [   ROWS_W-1:0] sctl_rows_s4;
-  wire                 sctl_raw_stall;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                 sctl_v_s5;
+  // S6 valid kept for the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                 sctl_v_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                 sctl_v_s7;
   wire                 sctl_v_s8;
-  wire [          4:0] sctl_dopq_count;
 
   wire                 mshr_pass_req;
   wire [          5:0] mshr_pass_idx;
@@ -263,11 +188,6 @@ module bslc_sctl_dec #(
   wire [         47:0] mshr_pass_reqw;
   wire [          4:0] mshr_pass_wslot;
   wire                 mshr_pass_wfull;
-  wire                 retry_sel_valid;
-  wire [          4:0] retry_sel_slot;
-  wire [         47:0] retry_sel_req;
-  wire [          4:0] retry_sel_wslot;
-  wire                 retry_sel_wfull;
   wire                 reloc_req;
   wire                 reloc_overdue;
   wire                 reloc_capture;
@@ -277,6 +197,9 @@ module bslc_sctl_dec #(
   wire [    ROW_W-1:0] reloc_row;
   wire [   DENT_W-1:0] reloc_dent;
   wire [         14:0] reloc_aux;
+  wire                 wbt_pass_req;
+  wire [          5:0] wbt_pass_idx;
+  wire [         31:0] wbt_pass_line;
 
   wire                 sctl_mshr_ret_s8;
   wire                 sctl_wbt_ret_s8;
@@ -284,96 +207,17 @@ module bslc_sctl_dec #(
   wire                 sctl_retry_ret_s8;
   wire [          1:0] mshr_release_count;
 
-  bslc_sctl_issue #(
-      .BUILD      (BSLC_BUILD_DECOUPLED),
-      .MSHRS      (MSHRS),
-      .WBTS       (WBTS),
-      .RETRY_DEPTH(RETRY_DEPTH),
-      .ROW_W      (ROW_W),
-      .DENT_W     (DENT_W)
-  ) u_issue (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .xsl_req_valid     (xsl_req_valid),
-      .xsl_req           (xsl_req),
-      .xsl_wfull         (xsl_wfull),
-      .sdat_in_wslot     (sdat_in_wslot),
-      .sl_req_credit     (sl_req_credit),
-      .run_enable        (sctl_init_done_q && blk_init_done),
-      .v_i1              (sctl_v_i1),
-      .v_i2              (sctl_v_i2),
-      .v_i3              (sctl_v_i3),
-      .s4_count          (sctl_s4_count),
-      .v_s5              (sctl_v_s5),
-      .v_s6              (sctl_v_s6),
-      .v_s7              (sctl_v_s7),
-      .v_s8              (sctl_v_s8),
-      .dopq_count        (sctl_dopq_count),
-      .mshr_pass_req     (mshr_pass_req),
-      .mshr_pass_idx     (mshr_pass_idx),
-      .mshr_pass_line    (mshr_pass_line),
-      .mshr_pass_sub     (mshr_pass_sub),
-      .mshr_pass_dent    (mshr_pass_dent),
-      .mshr_pass_aux     (mshr_pass_aux),
-      .mshr_pass_reqw    (mshr_pass_reqw),
-      .mshr_pass_wslot   (mshr_pass_wslot),
-      .mshr_pass_wfull   (mshr_pass_wfull),
-      .retry_sel_valid   (retry_sel_valid),
-      .retry_sel_slot    (retry_sel_slot),
-      .retry_sel_req     (retry_sel_req),
-      .retry_sel_wslot   (retry_sel_wslot),
-      .retry_sel_wfull   (retry_sel_wfull),
-      .reloc_req         (reloc_req),
-      .reloc_overdue     (reloc_overdue),
-      .reloc_capture     (reloc_capture),
-      .reloc_trk         (reloc_trk),
-      .reloc_tag         (reloc_tag),
-      .reloc_part        (reloc_part),
-      .reloc_row         (reloc_row),
-      .reloc_dent        (reloc_dent),
-      .reloc_aux         (reloc_aux),
-      .wbt_pass_req      (wbt_pass_req),
-      .wbt_pass_idx      (wbt_pass_idx),
-      .wbt_pass_line     (wbt_pass_line),
-      .mnt_req           (mnt_req),
-      .mnt_kind          (mnt_kind),
-      .mnt_tag           (mnt_tag),
-      .mnt_row           (mnt_row),
-      .mnt_bank          (mnt_bank),
-      .mnt_data          (mnt_data),
-      .mshr_ret_s8       (sctl_mshr_ret_s8),
-      .wbt_ret_s8        (sctl_wbt_ret_s8),
-      .dop_ret_s8        (sctl_dop_ret_s8),
-      .retry_ret_s8      (sctl_retry_ret_s8),
-      .mshr_release_count(mshr_release_count),
-      .sdat_wbt_credit   (sdat_wbt_credit),
-      .sdat_dop_credit   (sdat_dop_credit),
-      .take_pass         (sctl_take_pass),
-      .take_mshr_pass    (sctl_take_mshr_pass),
-      .take_wbt_pass     (sctl_take_wbt_pass),
-      .take_mnt          (sctl_take_mnt),
-      .take_replay       (sctl_take_replay),
-      .take_demand       (sctl_take_demand),
-      .take_reloc        (sctl_take_reloc),
-      .take_any          (sctl_take_any),
-      .op_s0             (sctl_op_s0),
-      .tag_s0            (sctl_tag_s0)
-  );
-
   // PIPELINE
-  // Only the line and partition of the S6 op feed the lock compares.
+  // Only the source and subkind of the I1 op tell an evict pass.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SCTL_OP_W-1:0] sctl_op_s6;
   wire [SCTL_OP_W-1:0] sctl_op_i1;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [         31:0] sctl_tag_s6;
   wire [SCTL_OP_W-1:0] sctl_op_s7;
   wire [   ROWS_W-1:0] sctl_rows_s5;
   wire [   ROWS_W-1:0] sctl_rows_s6;
   wire [   ROWS_W-1:0] sctl_rows_s7;
-  // Writes take their rows from the commit record, not from S8.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [   ROWS_W-1:0] sctl_rows_s8;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [          1:0] sctl_epoch_s7;
   // The lookup tells an evict pass by its op, so the fixed rows are not used.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -383,60 +227,6 @@ module bslc_sctl_dec #(
   wire [    RPI_W-1:0] sctl_rptr_s7;
   wire [SCTL_PTR_W-1:0] reloc_ptr;
   wire [SCTL_PTR_W-1:0] reloc_ptr_next;
-
-  bslc_sctl_pipe #(
-      .BUILD(BSLC_BUILD_DECOUPLED),
-      .ROW_W(ROW_W)
-  ) u_pipe (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .take_any       (sctl_take_any),
-      .op_s0          (sctl_op_s0),
-      .tag_s0         (sctl_tag_s0),
-      .key_a          (sctl_key_a_q),
-      .key_b          (sctl_key_b_q),
-      .kc_epoch       (sctl_epoch_q),
-      .kc_trans_active(sctl_trans_q),
-      .reloc_ptr_next (reloc_ptr_next),
-      .op_i1          (sctl_op_i1),
-      .rptr_i3        (sctl_rptr_i3),
-      .v_i1           (sctl_v_i1),
-      .v_i2           (sctl_v_i2),
-      .v_i3           (sctl_v_i3),
-      .s4_count       (sctl_s4_count),
-      .v_s4           (sctl_v_s4),
-      .s4_go          (sctl_s4_go),
-      .v_s5           (sctl_v_s5),
-      .v_s6           (sctl_v_s6),
-      .v_s7           (sctl_v_s7),
-      .op_s4          (sctl_op_s4),
-      .op_s5          (sctl_op_s5),
-      .op_s6          (sctl_op_s6),
-      .op_s7          (sctl_op_s7),
-      .rows_s4        (sctl_rows_s4),
-      .rows_s5        (sctl_rows_s5),
-      .rows_s6        (sctl_rows_s6),
-      .rows_s7        (sctl_rows_s7),
-      .rows_s8        (sctl_rows_s8),
-      .epoch_s7       (sctl_epoch_s7),
-      .fixed_s7       (sctl_fixed_s7),
-      .rptr_s7        (sctl_rptr_s7),
-      .raw_stall      (sctl_raw_stall)
-  );
-
-  wire [31:0] sctl_tag_s6 = sctl_op_s6[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
-  wire [3:0] sctl_part_s6 = sctl_op_s6[SCTL_OP_REQ_LSB+BSLC_REQ_PART_LSB+:BSLC_PART_W];
-
-  // S6 CAP CHECK
-  reg sctl_over_cap_s7_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sctl_over_cap_s7_q <= 1'b0;
-    end else begin
-      sctl_over_cap_s7_q <= occ[BSLC_OCC_W*sctl_part_s6+:BSLC_OCC_W] >=
-          cfg_part_cap_slice[BSLC_OCC_W*sctl_part_s6+:BSLC_OCC_W];
-    end
-  end
 
   // REVERSE POINTERS
   wire                sctl_rp_we_s8;
@@ -486,10 +276,9 @@ module bslc_sctl_dec #(
   );
 
   // TAG BANKS
-  // Bank b holds way b%12 of skew b/12 and reads the row of its skew. Each
-  // bank keeps an owner record beside its tags, as in the skewed build, so
-  // that occupancy stays exact when a stored entry is later found
-  // uncorrectable. Writes take a row per bank from the commit, because a
+  // Bank b holds way b%12 of skew b/12 and reads the row of its skew. The
+  // owner records beside the banks are kept with the occupancy counters, as
+  // in the skewed build. Writes take a row per bank from the commit, because a
   // move clears its source and an evict pass may rewrite its own entry off
   // the rows the op read.
   wire [      BANKS*ST_W-1:0] sctl_rdata_s7;
@@ -533,10 +322,10 @@ module bslc_sctl_dec #(
       );
 
       // The all-zero word is a valid codeword of an invalid entry.
-      wire bank_we = sctl_init_busy_q || sctl_tag_we_s8[g];
-      wire [ROW_W-1:0] bank_waddr = sctl_init_busy_q ? sctl_init_row_q :
+      wire bank_we = sctl_init_busy || sctl_tag_we_s8[g];
+      wire [ROW_W-1:0] bank_waddr = sctl_init_busy ? sctl_init_row :
           sctl_tag_waddr_s8[ROW_W*g+:ROW_W];
-      wire [ST_W-1:0] bank_wdata = sctl_init_busy_q ? {ST_W{1'b0}} : {bank_check, bank_entry};
+      wire [ST_W-1:0] bank_wdata = sctl_init_busy ? {ST_W{1'b0}} : {bank_check, bank_entry};
 
       bslc_ram_1r1w #(
           .WIDTH(ST_W),
@@ -690,10 +479,6 @@ module bslc_sctl_dec #(
   wire [              3:0] mnt_cur_part;
   wire [             33:0] mnt_cur_lo;
   wire [             33:0] mnt_cur_hi;
-  wire [              7:0] poison_valid;
-  wire [         8*32-1:0] poison_tags;
-  wire                     mnt_poison_sweep;
-  wire [              7:0] mnt_poison_sweep_vec;
 
   // MSHRS
   // Only an allocating S8 op keeps its pick from the S7 op. A pass or a
@@ -863,84 +648,6 @@ module bslc_sctl_dec #(
       .draw_take_s8      (draw_take_s8)
   );
 
-  // RETRY FIFO
-  bslc_sctl_retry #(
-      .DEPTH   (RETRY_DEPTH),
-      .MSHRS   (MSHRS),
-      .WBTS    (WBTS),
-      .TRACKERS(TRACKERS)
-  ) u_retry (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .retry_push             (sctl_retry_push_s8),
-      .retry_push_new         (sctl_retry_new_s8),
-      .retry_push_slot        (sctl_retry_slot_s8),
-      .retry_push_req         (sctl_req_s8),
-      .retry_push_wslot       (sctl_wslot_s8),
-      .retry_push_wfull       (sctl_wfull_s8),
-      .retry_push_hold_kind   (sctl_hold_kind_s8),
-      .retry_push_hold_idx    (sctl_hold_idx_s8),
-      .retry_push_hold_gen    (sctl_hold_gen_s8),
-      .retry_squash           (sctl_v_s8 && (sctl_act_s8 == SCTL_ACT_SQUASH)),
-      .retry_squash_slot      (sctl_ref_s8[4:0]),
-      .retry_leave            (sctl_retry_leave_s8),
-      .retry_leave_slot       (sctl_ref_s8[4:0]),
-      .retry_sel_valid        (retry_sel_valid),
-      .retry_sel_slot         (retry_sel_slot),
-      .retry_sel_req          (retry_sel_req),
-      .retry_sel_wslot        (retry_sel_wslot),
-      .retry_sel_wfull        (retry_sel_wfull),
-      .retry_sel_take         (sctl_take_replay),
-      .mshr_valid             (mshr_valid),
-      .mshr_gen               (mshr_gen),
-      .wbt_valid              (sdat_wbt_valid),
-      .wbt_gen                (wbt_gen),
-      .trk_busy               (trk_busy),
-      .trk_line_lock          (trk_line_lock),
-      .trk_gen                (trk_gen),
-      .kc_trans_active        (sctl_trans_q),
-      .reloc_ptr              (reloc_ptr),
-      .retry_cmp_tag_s6       (sctl_tag_s6),
-      .retry_match_s7         (retry_match_s7),
-      .retry_match_slot_s7    (retry_match_slot_s7),
-      .retry_match_gen_s7     (retry_match_gen_s7),
-      .retry_s7_slot          (sctl_op_s7[SCTL_OP_REF_LSB+:5]),
-      .retry_s7_behind_waiting(retry_behind_waiting_s7),
-      // Only a new entry takes its slot at S8, as in the skewed build.
-      .retry_pick_excl_valid  (sctl_retry_new_s8),
-      .retry_pick_excl_slot   (sctl_retry_slot_s8),
-      .retry_free_slot        (retry_free_slot),
-      .retry_count            (retry_count)
-  );
-
-  bslc_sctl_poison #(
-      .LINES(BSLC_POISON_LINES)
-  ) u_poison (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .sdat_poison_add  (sdat_poison_add),
-      .sdat_poison_tag  (sdat_poison_tag),
-      .poison_cmp_tag_s6(sctl_tag_s6),
-      .poison_match_s7  (poison_match_s7),
-      .poison_clear     (sctl_poison_clear_s8 || mnt_poison_sweep),
-      .poison_clear_vec ((sctl_poison_clear_s8 ? sctl_poison_vec_s8 : 8'd0) |
-                         (mnt_poison_sweep ? mnt_poison_sweep_vec : 8'd0)),
-      .poison_overflow  (sctl_ev_poison_ovf),
-      .poison_valid     (poison_valid),
-      .poison_tags      (poison_tags)
-  );
-
-  // One keyed generator serves the victim rank, the skew tie and the draw.
-  bslc_sctl_prng #(
-      .BITS(PRNG_W)
-  ) u_prng (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .prng_key (sctl_epoch_q ? sctl_key_b_q : sctl_key_a_q),
-      .prng_run (blk_init_done),
-      .prng_bits(prng_bits)
-  );
-
   // RELOCATION
 
   bslc_sctl_dec_reloc #(
@@ -951,7 +658,7 @@ module bslc_sctl_dec #(
   ) u_reloc (
       .clk               (clk),
       .rst_n             (rst_n),
-      .kc_trans_active   (sctl_trans_q),
+      .kc_trans_active   (sctl_trans),
       .kc_trans_now      (kc_trans_active),
       .cfg_reloc_period  (cfg_reloc_period),
       .take_demand       (sctl_take_demand),
@@ -1018,12 +725,12 @@ module bslc_sctl_dec #(
       .lk_epoch_s7            (sctl_epoch_s7),
       .lk_owner_s7            (sctl_owner_s7),
       .lk_rptr_s7             (sctl_rptr_s7),
-      .kc_epoch               (sctl_epoch_q),
-      .loss                   (sctl_loss_q),
+      .kc_epoch               (sctl_epoch),
+      .loss                   (sctl_loss),
       .lk_rdata_s7            (sctl_rdata_s7),
       .trk_loc_lock_s7        (trk_loc_lock_s7),
       .stop_vec_s7            (stop_vec_s7),
-      .over_cap_s7            (sctl_over_cap_s7_q),
+      .over_cap_s7            (sctl_over_cap_s7),
       .prng_bits              (prng_bits[8:0]),
       .mshr_line_match_s7     (mshr_line_match_s7),
       .mshr_loc_match_s7      (mshr_loc_match_s7),
@@ -1144,114 +851,6 @@ module bslc_sctl_dec #(
       .sctl_wbt_again_s8      (sctl_wbt_again_s8)
   );
 
-  // MAINTENANCE
-  // A clean lock names a bank and a row, and each bank is compared at the
-  // row that its skew read.
-  reg [BANKS*ROW_W-1:0] mnt_cmp_rows_s6;
-  always @* begin
-    for (b = 0; b < BANKS; b = b + 1) begin
-      mnt_cmp_rows_s6[ROW_W*b+:ROW_W] = sctl_rows_s6[ROW_W*(b/WAYS)+:ROW_W];
-    end
-  end
-
-  bslc_sctl_mnt #(
-      .SLICE (SLICE),
-      .ROWS  (ROWS),
-      .ROW_W (ROW_W),
-      .BANKS (BANKS),
-      .BANK_W(SCTL_DEC_BANK_W)
-  ) u_mnt (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .mnt_valid       (mnt_valid),
-      .mnt_op          (mnt_op),
-      .mnt_scope       (mnt_scope),
-      .mnt_part        (mnt_part),
-      .mnt_lo          (mnt_lo),
-      .mnt_hi          (mnt_hi),
-      .mnt_req         (mnt_req),
-      .mnt_kind        (mnt_kind),
-      .mnt_tag         (mnt_tag),
-      .mnt_row         (mnt_row),
-      .mnt_bank        (mnt_bank),
-      .mnt_data        (mnt_data),
-      .mnt_take        (sctl_take_mnt),
-      .res_valid       (sctl_mnt_res_valid_s8),
-      .res_again       (sctl_mnt_res_again_s8),
-      .res_kind        (sctl_mnt_res_kind_s8),
-      .res_tag         (sctl_req_s8[BSLC_REQ_TAG_LSB+:BSLC_TAG_W]),
-      .res_bank        (sctl_mnt_res_bank_s8),
-      .res_pend        (sctl_mnt_res_pend_s8),
-      .res_wb          (sctl_mnt_res_wb_s8),
-      .res_lock        (sctl_mnt_res_lock_s8),
-      .res_lock_bank   (sctl_mnt_lock_bank_s8),
-      .res_lock_row    (sctl_mnt_lock_row_s8),
-      .res_lock_tag    (sctl_mnt_lock_tag_s8),
-      .wb_done         (sdat_mnt_wb_done),
-      .wb_keep         (sdat_mnt_wb_keep),
-      .wb_tag          (sdat_mnt_wb_tag),
-      .wb_drop         (sdat_mnt_wb_drop),
-      .mnt_reloc_pause (mnt_reloc_pause),
-      .reloc_paused    (reloc_paused),
-      .cur_op          (mnt_cur_op),
-      .cur_scope       (mnt_cur_scope),
-      .cur_part        (mnt_cur_part),
-      .cur_lo          (mnt_cur_lo),
-      .cur_hi          (mnt_cur_hi),
-      .cmp_rows_s6     (mnt_cmp_rows_s6),
-      .mnt_loc_lock_s7 (mnt_loc_lock_s7),
-      .probe_row       (reloc_probe_row),
-      .mnt_row_busy    (mnt_row_busy),
-      .poison_valid    (poison_valid),
-      .poison_tag      (poison_tags),
-      .poison_sweep    (mnt_poison_sweep),
-      .poison_sweep_vec(mnt_poison_sweep_vec),
-      .sl_mnt_done     (sl_mnt_done)
-  );
-
-  // S8 DATA-OP QUEUE
-  wire                dopq_out_valid;
-  wire [SCTL_Q_W-1:0] dopq_out;
-
-  bslc_sctl_dopq u_dopq (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .dopq_push_first (sctl_q1_valid_s8),
-      .dopq_first      (sctl_q1_s8),
-      .dopq_push_second(sctl_q2_valid_s8),
-      .dopq_second     (sctl_q2_s8),
-      .dopq_out_valid  (dopq_out_valid),
-      .dopq_out        (dopq_out),
-      .dopq_count      (sctl_dopq_count),
-      .dopq_cmp_tag_s6 (sctl_tag_s6),
-      .dopq_lock_s7    (dopq_lock_s7)
-  );
-
-  assign sctl_dop_valid     = dopq_out_valid && dopq_out[SCTL_Q_DOP_BIT];
-  assign sctl_dop_kind      = dopq_out[SCTL_Q_KIND_LSB+:SCTL_Q_KIND_W];
-  assign sctl_dop_loc       = dopq_out[SCTL_Q_LOC_LSB+:14];
-  assign sctl_dop_loc2      = dopq_out[SCTL_Q_LOC2_LSB+:14];
-  assign sctl_dop_trk       = dopq_out[SCTL_Q_TRK_LSB+:4];
-  assign sctl_dop_wslot     = dopq_out[SCTL_Q_WSLOT_LSB+:5];
-  assign sctl_dop_port      = dopq_out[SCTL_Q_PORT_LSB+:2];
-  assign sctl_dop_token     = dopq_out[SCTL_Q_TOKEN_LSB+:7];
-  assign sctl_dop_mshr      = dopq_out[SCTL_Q_MSHR_LSB+:6];
-  assign sctl_dop_tag       = dopq_out[SCTL_Q_TAG_LSB+:32];
-  assign sctl_dop_dirty     = dopq_out[SCTL_Q_DIRTY_BIT];
-  assign sctl_dop_part      = dopq_out[SCTL_Q_PART_LSB+:4];
-  assign sctl_dop_resp      = dopq_out[SCTL_Q_RESP_LSB+:2];
-  assign sctl_dop_write     = dopq_out[SCTL_Q_WRITE_BIT];
-  assign sctl_fetch_valid   = dopq_out_valid && dopq_out[SCTL_Q_FETCH_BIT];
-  assign sctl_fetch_mshr    = dopq_out[SCTL_Q_MSHR_LSB+:6];
-  assign sctl_fetch_tag     = dopq_out[SCTL_Q_TAG_LSB+:32];
-  assign sctl_fetch_loc     = dopq_out[SCTL_Q_LOC_LSB+:14];
-  assign sctl_fetch_install = dopq_out[SCTL_Q_INSTALL_BIT];
-  assign sctl_fetch_fwd     = dopq_out[SCTL_Q_FWD_BIT];
-  assign sctl_fetch_port    = dopq_out[SCTL_Q_PORT_LSB+:2];
-  assign sctl_fetch_token   = dopq_out[SCTL_Q_TOKEN_LSB+:7];
-  assign sctl_fetch_merge   = dopq_out[SCTL_Q_MERGE_BIT];
-  assign sctl_fetch_part    = dopq_out[SCTL_Q_PART_LSB+:4];
-
   // OWNER RECORDS AND OCCUPANCY
   wire             sctl_rec_err_valid;
   wire [      4:0] sctl_rec_err_bank;
@@ -1264,8 +863,8 @@ module bslc_sctl_dec #(
   ) u_occ (
       .clk          (clk),
       .rst_n        (rst_n),
-      .init_busy    (sctl_init_busy_q),
-      .init_row     (sctl_init_row_q),
+      .init_busy    (sctl_init_busy),
+      .init_row     (sctl_init_row),
       .rec_re_s5    (sctl_v_s5),
       .rec_rows_s5  (sctl_bank_rows_s5),
       .rec_valid_s7 (sctl_v_s7),
@@ -1284,59 +883,214 @@ module bslc_sctl_dec #(
       .occ          (occ)
   );
 
-  // LOST DIRTY DATA
-  // Only a tag error loses data. An uncorrectable reverse pointer leaves its
-  // entry to an owner that still holds the data, so it sets no loss.
-  wire sctl_tag_loss_s8 = sctl_ecc_valid_s8 && sctl_ecc_uncorr_s8 &&
-      (sctl_ecc_array_s8 == BSLC_ARR_TAG);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sctl_loss_q <= 1'b0;
-    end else if (sctl_ev_poison_ovf || sctl_tag_loss_s8) begin
-      sctl_loss_q <= 1'b1;
-    end else if (cfg_loss_clear) begin
-      sctl_loss_q <= 1'b0;
-    end
-  end
-
-  assign sl_loss = sctl_loss_q;
-
-  // EVENTS
-  // The line address of a tag error is rebuilt from the tag and this slice's
-  // number, which folds back into the two lowest bits.
-  reg [1:0] sctl_ecc_la_low;
-  always @* begin
-    sctl_ecc_la_low = SLICE[1:0];
-    for (b = 0; b < 16; b = b + 1) begin
-      sctl_ecc_la_low = sctl_ecc_la_low ^ sctl_ecc_tag_s8[2*b+:2];
-    end
-  end
-
-  // The bank sits right above the row, as in the skewed build, and the
-  // register block moves it to its field.
-  wire [15:0] sctl_ecc_tag_loc = {
-    {(11 - ROW_W) {1'b0}}, sctl_ecc_bank_s8, sctl_ecc_row_s8
-  };
-  wire [15:0] sctl_ecc_rptr_loc = {{(16 - DENT_W) {1'b0}}, sctl_ecc_dent_s8};
-
-  assign sctl_ev_hit_valid       = sctl_ev_hit_s8;
-  assign sctl_ev_hit_part        = sctl_req_s8[BSLC_REQ_PART_LSB+:BSLC_PART_W];
-  assign sctl_ev_miss_valid      = sctl_ev_miss_s8;
-  assign sctl_ev_miss_part       = sctl_req_s8[BSLC_REQ_PART_LSB+:BSLC_PART_W];
-  wire [15:0] sctl_rec_loc = {{(11 - ROW_W) {1'b0}}, sctl_rec_err_bank, sctl_rec_err_row};
-
-  // A tag or pointer error wins over an owner-record error of the same op,
-  // whose record is then read and reported again by a later op.
-  wire sctl_rec_report = sctl_rec_err_valid && !sctl_ecc_valid_s8;
-
-  assign sctl_ev_tecc_valid      = sctl_ecc_valid_s8 || sctl_rec_err_valid;
-  assign sctl_ev_tecc_uncorr     = sctl_ecc_valid_s8 && sctl_ecc_uncorr_s8;
-  assign sctl_ev_tecc_array      = sctl_rec_report ? BSLC_ARR_OWNER : sctl_ecc_array_s8;
-  assign sctl_ev_tecc_loc        = sctl_rec_report ? sctl_rec_loc :
-      (sctl_ecc_array_s8 == BSLC_ARR_RPTR) ? sctl_ecc_rptr_loc : sctl_ecc_tag_loc;
-  assign sctl_ev_tecc_line_valid = !sctl_rec_report && sctl_ecc_line_valid_s8;
-  assign sctl_ev_tecc_line       = {sctl_ecc_tag_s8, sctl_ecc_la_low};
-  assign sctl_ev_tecc_syndrome   = sctl_rec_report ? 8'd0 : {1'b0, sctl_ecc_syndrome_s8};
+  // SHARED UNITS
+  bslc_sctl_core #(
+      .BUILD      (BSLC_BUILD_DECOUPLED),
+      .SLICE      (SLICE),
+      .ROWS       (ROWS),
+      .MSHRS      (MSHRS),
+      .WBTS       (WBTS),
+      .RETRY_DEPTH(RETRY_DEPTH),
+      .ROW_W      (ROW_W),
+      .BANKS      (BANKS),
+      .BANK_W     (SCTL_DEC_BANK_W),
+      .RSETS      (BSLC_DEC_SKEWS),
+      .TRACKERS   (TRACKERS),
+      .TRK_W      (SCTL_DEC_TRK_W),
+      .DENT_W     (DENT_W),
+      .RPI_W      (RPI_W),
+      .PRNG_W     (PRNG_W)
+  ) u_core (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .xsl_req_valid          (xsl_req_valid),
+      .xsl_req                (xsl_req),
+      .xsl_wfull              (xsl_wfull),
+      .sdat_in_wslot          (sdat_in_wslot),
+      .sl_req_credit          (sl_req_credit),
+      .kc_key_valid           (kc_key_valid),
+      .kc_key_slot            (kc_key_slot),
+      .kc_key                 (kc_key),
+      .kc_epoch               (kc_epoch),
+      .kc_trans_active        (kc_trans_active),
+      .blk_init_done          (blk_init_done),
+      .sl_init_done           (sl_init_done),
+      .core_epoch             (sctl_epoch),
+      .core_trans             (sctl_trans),
+      .core_init_busy         (sctl_init_busy),
+      .core_init_row          (sctl_init_row),
+      .mshr_pass_req          (mshr_pass_req),
+      .mshr_pass_idx          (mshr_pass_idx),
+      .mshr_pass_line         (mshr_pass_line),
+      .mshr_pass_sub          (mshr_pass_sub),
+      .mshr_pass_dent         (mshr_pass_dent),
+      .mshr_pass_aux          (mshr_pass_aux),
+      .mshr_pass_reqw         (mshr_pass_reqw),
+      .mshr_pass_wslot        (mshr_pass_wslot),
+      .mshr_pass_wfull        (mshr_pass_wfull),
+      .wbt_pass_req           (wbt_pass_req),
+      .wbt_pass_idx           (wbt_pass_idx),
+      .wbt_pass_line          (wbt_pass_line),
+      .reloc_req              (reloc_req),
+      .reloc_overdue          (reloc_overdue),
+      .reloc_capture          (reloc_capture),
+      .reloc_trk              (reloc_trk),
+      .reloc_tag              (reloc_tag),
+      .reloc_part             (reloc_part),
+      .reloc_row              (reloc_row),
+      .reloc_dent             (reloc_dent),
+      .reloc_aux              (reloc_aux),
+      .mshr_release_count     (mshr_release_count),
+      .sdat_wbt_credit        (sdat_wbt_credit),
+      .take_mshr_pass         (sctl_take_mshr_pass),
+      .take_wbt_pass          (sctl_take_wbt_pass),
+      .take_demand            (sctl_take_demand),
+      .take_reloc             (sctl_take_reloc),
+      .reloc_ptr_next         (reloc_ptr_next),
+      .rptr_i3                (sctl_rptr_i3),
+      .op_i1                  (sctl_op_i1),
+      .v_i1                   (sctl_v_i1),
+      .v_s5                   (sctl_v_s5),
+      .v_s6                   (sctl_v_s6),
+      .v_s7                   (sctl_v_s7),
+      .v_s8                   (sctl_v_s8),
+      .tag_s6                 (sctl_tag_s6),
+      .op_s7                  (sctl_op_s7),
+      .rows_s5                (sctl_rows_s5),
+      .rows_s6                (sctl_rows_s6),
+      .rows_s7                (sctl_rows_s7),
+      .rows_s8                (sctl_rows_s8),
+      .epoch_s7               (sctl_epoch_s7),
+      .fixed_s7               (sctl_fixed_s7),
+      .rptr_s7                (sctl_rptr_s7),
+      .occ                    (occ),
+      .cfg_part_cap_slice     (cfg_part_cap_slice),
+      .over_cap_s7            (sctl_over_cap_s7),
+      .req_s8                 (sctl_req_s8),
+      .wslot_s8               (sctl_wslot_s8),
+      .wfull_s8               (sctl_wfull_s8),
+      .ref_s8                 (sctl_ref_s8[4:0]),
+      .act_s8                 (sctl_act_s8),
+      .mshr_ret_s8            (sctl_mshr_ret_s8),
+      .wbt_ret_s8             (sctl_wbt_ret_s8),
+      .dop_ret_s8             (sctl_dop_ret_s8),
+      .retry_ret_s8           (sctl_retry_ret_s8),
+      .q1_valid_s8            (sctl_q1_valid_s8),
+      .q1_s8                  (sctl_q1_s8),
+      .q2_valid_s8            (sctl_q2_valid_s8),
+      .q2_s8                  (sctl_q2_s8),
+      .retry_push_s8          (sctl_retry_push_s8),
+      .retry_new_s8           (sctl_retry_new_s8),
+      .retry_slot_s8          (sctl_retry_slot_s8),
+      .hold_kind_s8           (sctl_hold_kind_s8),
+      .hold_idx_s8            (sctl_hold_idx_s8),
+      .hold_gen_s8            (sctl_hold_gen_s8),
+      .retry_leave_s8         (sctl_retry_leave_s8),
+      .poison_clear_s8        (sctl_poison_clear_s8),
+      .poison_vec_s8          (sctl_poison_vec_s8),
+      .mshr_valid             (mshr_valid),
+      .mshr_gen               (mshr_gen),
+      .sdat_wbt_valid         (sdat_wbt_valid),
+      .wbt_gen                (wbt_gen),
+      .trk_busy               (trk_busy),
+      .trk_line_lock          (trk_line_lock),
+      .trk_gen                (trk_gen),
+      .reloc_ptr              (reloc_ptr),
+      .retry_match_s7         (retry_match_s7),
+      .retry_match_slot_s7    (retry_match_slot_s7),
+      .retry_match_gen_s7     (retry_match_gen_s7),
+      .retry_behind_waiting_s7(retry_behind_waiting_s7),
+      .retry_free_slot        (retry_free_slot),
+      .dopq_lock_s7           (dopq_lock_s7),
+      .poison_match_s7        (poison_match_s7),
+      .prng_bits              (prng_bits),
+      .sdat_poison_add        (sdat_poison_add),
+      .sdat_poison_tag        (sdat_poison_tag),
+      .mnt_valid              (mnt_valid),
+      .mnt_op                 (mnt_op),
+      .mnt_scope              (mnt_scope),
+      .mnt_part               (mnt_part),
+      .mnt_lo                 (mnt_lo),
+      .mnt_hi                 (mnt_hi),
+      .sl_mnt_done            (sl_mnt_done),
+      .mnt_res_valid_s8       (sctl_mnt_res_valid_s8),
+      .mnt_res_again_s8       (sctl_mnt_res_again_s8),
+      .mnt_res_kind_s8        (sctl_mnt_res_kind_s8),
+      .mnt_res_bank_s8        (sctl_mnt_res_bank_s8),
+      .mnt_res_pend_s8        (sctl_mnt_res_pend_s8),
+      .mnt_res_wb_s8          (sctl_mnt_res_wb_s8),
+      .mnt_res_lock_s8        (sctl_mnt_res_lock_s8),
+      .mnt_lock_bank_s8       (sctl_mnt_lock_bank_s8),
+      .mnt_lock_row_s8        (sctl_mnt_lock_row_s8),
+      .mnt_lock_tag_s8        (sctl_mnt_lock_tag_s8),
+      .sdat_mnt_wb_done       (sdat_mnt_wb_done),
+      .sdat_mnt_wb_keep       (sdat_mnt_wb_keep),
+      .sdat_mnt_wb_tag        (sdat_mnt_wb_tag),
+      .sdat_mnt_wb_drop       (sdat_mnt_wb_drop),
+      .reloc_probe_row        (reloc_probe_row),
+      .reloc_paused           (reloc_paused),
+      .mnt_reloc_pause        (mnt_reloc_pause),
+      .mnt_row_busy           (mnt_row_busy),
+      .mnt_loc_lock_s7        (mnt_loc_lock_s7),
+      .mnt_cur_op             (mnt_cur_op),
+      .mnt_cur_scope          (mnt_cur_scope),
+      .mnt_cur_part           (mnt_cur_part),
+      .mnt_cur_lo             (mnt_cur_lo),
+      .mnt_cur_hi             (mnt_cur_hi),
+      .sctl_dop_valid         (sctl_dop_valid),
+      .sctl_dop_kind          (sctl_dop_kind),
+      .sctl_dop_loc           (sctl_dop_loc),
+      .sctl_dop_loc2          (sctl_dop_loc2),
+      .sctl_dop_trk           (sctl_dop_trk),
+      .sctl_dop_wslot         (sctl_dop_wslot),
+      .sctl_dop_port          (sctl_dop_port),
+      .sctl_dop_token         (sctl_dop_token),
+      .sctl_dop_mshr          (sctl_dop_mshr),
+      .sctl_dop_tag           (sctl_dop_tag),
+      .sctl_dop_dirty         (sctl_dop_dirty),
+      .sctl_dop_part          (sctl_dop_part),
+      .sctl_dop_resp          (sctl_dop_resp),
+      .sctl_dop_write         (sctl_dop_write),
+      .sdat_dop_credit        (sdat_dop_credit),
+      .sctl_fetch_valid       (sctl_fetch_valid),
+      .sctl_fetch_mshr        (sctl_fetch_mshr),
+      .sctl_fetch_tag         (sctl_fetch_tag),
+      .sctl_fetch_loc         (sctl_fetch_loc),
+      .sctl_fetch_install     (sctl_fetch_install),
+      .sctl_fetch_fwd         (sctl_fetch_fwd),
+      .sctl_fetch_port        (sctl_fetch_port),
+      .sctl_fetch_token       (sctl_fetch_token),
+      .sctl_fetch_merge       (sctl_fetch_merge),
+      .sctl_fetch_part        (sctl_fetch_part),
+      .ecc_valid_s8           (sctl_ecc_valid_s8),
+      .ecc_uncorr_s8          (sctl_ecc_uncorr_s8),
+      .ecc_array_s8           (sctl_ecc_array_s8),
+      .ecc_bank_s8            (sctl_ecc_bank_s8),
+      .ecc_row_s8             (sctl_ecc_row_s8),
+      .ecc_dent_s8            (sctl_ecc_dent_s8),
+      .ecc_syndrome_s8        (sctl_ecc_syndrome_s8),
+      .ecc_line_valid_s8      (sctl_ecc_line_valid_s8),
+      .ecc_tag_s8             (sctl_ecc_tag_s8),
+      .rec_err_valid          (sctl_rec_err_valid),
+      .rec_err_bank           (sctl_rec_err_bank),
+      .rec_err_row            (sctl_rec_err_row),
+      .cfg_loss_clear         (cfg_loss_clear),
+      .loss                   (sctl_loss),
+      .sl_loss                (sl_loss),
+      .ev_hit_s8              (sctl_ev_hit_s8),
+      .ev_miss_s8             (sctl_ev_miss_s8),
+      .sctl_ev_hit_valid      (sctl_ev_hit_valid),
+      .sctl_ev_hit_part       (sctl_ev_hit_part),
+      .sctl_ev_miss_valid     (sctl_ev_miss_valid),
+      .sctl_ev_miss_part      (sctl_ev_miss_part),
+      .sctl_ev_tecc_valid     (sctl_ev_tecc_valid),
+      .sctl_ev_tecc_uncorr    (sctl_ev_tecc_uncorr),
+      .sctl_ev_tecc_array     (sctl_ev_tecc_array),
+      .sctl_ev_tecc_loc       (sctl_ev_tecc_loc),
+      .sctl_ev_tecc_line_valid(sctl_ev_tecc_line_valid),
+      .sctl_ev_tecc_line      (sctl_ev_tecc_line),
+      .sctl_ev_tecc_syndrome  (sctl_ev_tecc_syndrome),
+      .sctl_ev_poison_ovf     (sctl_ev_poison_ovf)
+  );
 
 endmodule

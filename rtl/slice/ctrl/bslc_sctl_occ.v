@@ -52,8 +52,8 @@ module bslc_sctl_occ #(
   // A record is a valid bit above a partition number, with even parity on
   // top. The cleared record of an empty location is all zero.
   wire [BANKS-1:0] rec_bad_s7;
-  reg  [BANKS-1:0] rec_fix_s8_q;
-  reg  [BANKS*OWN_W-1:0] rec_fix_owner_s8_q;
+  reg [BANKS-1:0] rec_fix_s8_q;
+  reg [BANKS*OWN_W-1:0] rec_fix_owner_s8_q;
 
   genvar g;
   generate
@@ -93,8 +93,8 @@ module bslc_sctl_occ #(
   // RECORD ERROR REPORT
   // The lowest failing bank is reported. Its row is taken at S7, so the
   // report leaves from registers.
-  reg  [      4:0] rec_bank_s7;
-  reg  [ROW_W-1:0] rec_row_s7;
+  reg [      4:0] rec_bank_s7;
+  reg [ROW_W-1:0] rec_row_s7;
   always @* begin
     rec_bank_s7 = 5'd0;
     rec_row_s7  = {ROW_W{1'b0}};
@@ -156,7 +156,7 @@ module bslc_sctl_occ #(
   // takes one adder.
   reg [31:0] occ_inc_vec;
   reg [31:0] occ_dec_vec;
-  reg [ 6:0] occ_delta  [0:BSLC_PARTS-1];
+  reg [6:0] occ_delta[0:BSLC_PARTS-1];
   always @* begin
     for (p = 0; p < BSLC_PARTS; p = p + 1) begin
       occ_inc_vec = 32'd0;
