@@ -2183,7 +2183,7 @@ the tag entry there, and checks the parity of each record it reads.
   reported instead, and no record is written alone. The next op that reads
   the failing record (the repeat of the op after a tag error) reports it,
   unless the tag repair has rewritten that location.
-* An op up to two cycles behind may read the record before the rewrite
+* An op up to three cycles behind may read the record before the rewrite
   lands. It then rebuilds the record again and reports the error again, so
   one flipped bit is counted at least once.
 

@@ -13,7 +13,7 @@ hierarchy -top bslc_fv_sctl
 proc
 flatten
 
-# Every other undefined bit, the free probes among them, is a free input.
+# Every undefined bit, the free probes among them, is a free input.
 setundef -anyseq
 prep -top bslc_fv_sctl
 
