@@ -79,7 +79,7 @@ make lint test elab
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every shipped build, with the waivers in `rtl/lint/` |
+| `make lint` | Verilator `-Wall` and slang on every shipped build, with the waivers in `rtl/lint/`, and a check that each file list read with the other build's `BUILD` fails |
 | `make test` | every test in `dv/tests.list` in the simulator, a check that the committed IDF vectors and register include files match their generators, and a check of the C register header against the specification's register map |
 | `make elab` | a whole-design read by synthesis that refuses latches, combinational loops, and undriven or multiply driven nets |
 | `make perf` | the performance measurements in `dv/perf.list` |
