@@ -2097,6 +2097,12 @@ for those registers.
        was dirty, its data is lost and the address is not known. Because
        the stored dirty bit cannot be trusted, the slice sets its lost-data
        flag (see `Lost-data flag`_). ``ECC_UNCORR`` status is set.
+   * - Tag, error again after a repair
+     - The repair did not hold, so the location is retired (see `Tag
+       repair table`_). Its entry is invalidated and the error is reported
+       as uncorrectable, as for an uncorrectable entry above.
+   * - Tag, retired location
+     - The location is no longer used and its errors are not reported.
    * - Data, correctable
      - The corrected data is used and the corrected line is written back to
        the array. ``ECC_CORR`` status is set.
@@ -2153,6 +2159,77 @@ write, outside the tag code word, and the occupancy counters follow that
 record. When an uncorrectable entry is invalidated, the counter of the owner
 recorded for it is decremented, so the counters stay equal to the lines they
 count.
+
+Tag repair table
+~~~~~~~~~~~~~~~~
+
+A lookup that reads a tag entry with a nonzero syndrome writes the corrected
+entry (or an invalid one) and is repeated. A hard fault, such as a bit cell
+stuck at 0 or 1, brings the error back on the repeated lookup. Each slice
+therefore keeps a table of four tag locations (bank and row), each free,
+repaired or retired, and applies these rules to the one tag error that a
+lookup reports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Reported tag error at location X
+     - Action
+   * - X is not in the table
+     - The entry is repaired and reported as usual, and the lookup is
+       repeated. X is recorded as repaired in a free table entry. With no
+       free entry it takes the lowest-numbered repaired entry, and with four
+       retired entries X is not recorded.
+   * - X is recorded as repaired
+     - The repair did not hold. X is retired and its entry is invalidated
+       under the rules of an uncorrectable tag entry: the counter of the
+       recorded owner is decremented, the lost-data flag is set, and the
+       error is reported as uncorrectable (``ECC_UNCORR`` counts it,
+       ``LINE_VALID`` reads 0 and the syndrome is the one read). The lookup
+       is repeated.
+
+A lookup that reads a repaired location without an error frees its table
+entry, since the repair held. Only the reported error changes the table,
+and a lookup that reads several failing entries reports them on its
+successive passes.
+
+A retired location reads as an invalid, locked entry. It is never a hit, a
+victim, a destination, a captured entry or a maintenance target, it is never
+written, and errors read from it are neither repaired nor reported, so the
+lookup is not repeated for it. The row loses that location until reset,
+which empties the table. The residency walk and the occupancy check of the
+testbench skip retired locations (see `Test-visible storage`_).
+
+Each failing location thus costs a lookup at most two extra passes. A stuck
+bit that disagrees with the corrected entry shows this sequence in the log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Fault in one code word
+     - First lookup that reads it
+     - Its repeated lookup
+   * - One stuck bit
+     - Correctable: ``ECC_CORR`` counts one, the capture holds the line
+       address, and the corrected entry is written.
+     - Uncorrectable: ``ECC_UNCORR`` counts one, ``LINE_VALID`` 0, the
+       lost-data flag is set and X is retired. The third pass commits.
+   * - Two stuck bits
+     - Uncorrectable: ``ECC_UNCORR`` counts one, the entry is invalidated
+       and the lost-data flag is set.
+     - If the invalid entry still reads with an error, ``ECC_UNCORR``
+       counts a second one and X is retired, and the third pass commits.
+       If it reads clean, X is freed and the second pass commits.
+
+A stuck bit that agrees with the stored value causes no error, so the
+sequence starts again only when a later write to X disagrees with it (for
+two stuck bits at 0, when a line whose entry has a 1 at both places is
+installed there). A lookup that is repeated counts its request once, as
+before. The table holds every retired location, so a fifth failing location
+in a slice is not retired and its lookups may repeat without bound, which
+assumption A5 of `Completion bound`_ excludes.
 
 Reverse pointers exist only in the decoupled build. A pointer is read only
 for the owner check of a drawn entry, and each such read that finds an error
@@ -2273,6 +2350,9 @@ Assumptions
   counts as 1).
 * A4. At most one uncorrectable data error is being refetched per slice at a
   time.
+* A5. At most ``F = 4`` tag locations of a slice fail at a time, counting
+  the retired ones and those repaired but not yet read again (see `Tag
+  repair table`_).
 
 Derivation
 ~~~~~~~~~~
@@ -2308,12 +2388,18 @@ allowance ``Pp = 16`` cycles and the port queues given above.
        through a writeback tracker).
      - ``max(T_R, T_W) + 64 + T_R``
      - 9,986
+   * - ``T_F``
+     - Extra passes after tag errors. Each failing location costs a lookup
+       at most two passes of at most ``Pp`` each.
+     - ``2 F Pp``
+     - 128
    * - ``T_S``
      - Service in the slice. The op meets at most one new lock for each
        older op on its line in the retry FIFO, the input FIFO or the tag
-       pipeline, one relocation tracker and one maintenance step.
-     - ``(RETRY_DEPTH + 28)(T_L + Pp)``
-     - 600,120
+       pipeline, one relocation tracker and one maintenance step, and it
+       and each of those ops may take the extra passes of ``T_F``.
+     - ``(RETRY_DEPTH + 28)(T_L + Pp + T_F)``
+     - 607,800
    * - ``T_X``
      - Crossbar and admission. At most 16 ops of the slice input FIFO and
        ``3 W`` grants to other ports come first. Every reservation that
@@ -2323,7 +2409,7 @@ allowance ``Pp = 16`` cycles and the port queues given above.
        and relocation at its usual rate take ahead of demand are within
        ``Pp``.
      - ``ceil((16 + 3 W) / 16)(T_S + 2 Pp)``
-     - 1,200,304 (``W`` 1), 29,407,448 (``W`` 255)
+     - 1,215,664 (``W`` 1), 29,783,768 (``W`` 255)
    * - ``T_C``
      - Relocation catch-up after an array walk. Until the slice has caught
        up, relocation takes at most 17 of any 28 tag-pipeline slots ahead of
@@ -2346,11 +2432,11 @@ allowance ``Pp = 16`` cycles and the port queues given above.
    * - ``T_req``
      - Bound for one request.
      - ``G (T_X + T_S + T_C + T_E)``
-     - 58,711,296 (``W`` 1), 961,339,904 (``W`` 255)
+     - 59,448,576 (``W`` 1), 973,627,904 (``W`` 255)
 
-An accepted read or write therefore completes within 58,711,296 counted
-cycles at full size with equal weights (about 183 ms at 320 MHz), and within
-961,339,904 with a weight of 255. Smaller parameters give a smaller figure
+An accepted read or write therefore completes within 59,448,576 counted
+cycles at full size with equal weights (about 186 ms at 320 MHz), and within
+973,627,904 with a weight of 255. Smaller parameters give a smaller figure
 from the same formulas.
 
 Bound of one request
@@ -2370,7 +2456,7 @@ counts that it actually meets replace the worst cases.
   are those in force.
 
 With ``L = 100`` and equal weights, a request alone on its lines and at its
-port (``g = 1``, ``n = n_open = 1``) completes within 108,186 counted cycles
+port (``g = 1``, ``n = n_open = 1``) completes within 109,338 counted cycles
 at full size.
 
 Watchdog
@@ -2481,6 +2567,13 @@ every slice during a transition.
        transition
    * - ``bslc_top.g_slice[s].u_slice.sl_reloc_busy``
      - Slice ``s`` owes a row, or a row capture or a move is in progress
+   * - ``bslc_top.g_slice[s].u_slice.u_sctl.u_decide.u_repair.rep_state_q``
+     - State of tag repair table entry ``e`` of slice ``s`` in bits
+       ``[2e+1:2e]``, ``e`` 0 to 3: 0 free, 1 repaired, 2 retired
+   * - ``bslc_top.g_slice[s].u_slice.u_sctl.u_decide.u_repair.rep_bank_q``
+     - Bank of entry ``e`` in bits ``[5e+4:5e]``, numbered as in ``ECC_LOC``
+   * - ``bslc_top.g_slice[s].u_slice.u_sctl.u_decide.u_repair.rep_row_q``
+     - Row of entry ``e`` in bits ``[ROW_W*e+ROW_W-1:ROW_W*e]``
 
 A slice with no demand traffic finishes the rows it owes and then leaves
 ``sl_reloc_busy`` low, so the residency walk can run mid-transition once no
