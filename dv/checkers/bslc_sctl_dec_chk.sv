@@ -242,7 +242,7 @@ bind bslc_sctl_dec bslc_sctl_dec_chk #(
     .rdata_s7        (sctl_rdata_s7),
     .v_s8            (sctl_v_s8),
     .act_s8          (sctl_act_s8),
-    .ecc_valid_s8    (sctl_ecc_valid_s8),
+    .ecc_valid_s8    (u_decide.dc_tag_suspect_q),
     .tag_we_s8       (sctl_tag_we_s8),
     .tag_entry_s8    (sctl_tag_entry_s8),
     .tag_waddr_s8    (sctl_tag_waddr_s8),

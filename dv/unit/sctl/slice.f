@@ -20,6 +20,9 @@ rtl/slice/ctrl/bslc_sctl_pipe.v
 rtl/slice/ctrl/bslc_sctl_reloc.v
 rtl/slice/ctrl/bslc_sctl_lookup.v
 rtl/slice/ctrl/bslc_sctl_decide_mnt.v
+rtl/slice/ctrl/bslc_sctl_decide_chain.v
+rtl/slice/ctrl/bslc_sctl_decide_ecc.v
+rtl/slice/ctrl/bslc_sctl_decide_repair.v
 rtl/slice/ctrl/bslc_sctl_decide.v
 rtl/slice/ctrl/bslc_sctl_mnt.v
 rtl/slice/ctrl/bslc_sctl.v

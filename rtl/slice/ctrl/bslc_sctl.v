@@ -824,6 +824,7 @@ module bslc_sctl #(
       .lk_valid_s7            (sctl_v_s7),
       .lk_op_s7               (sctl_op_s7),
       .lk_rows_s7             (sctl_rows_s7),
+      .lk_rows_s6             (sctl_rows_s6),
       .lk_epoch_s7            (sctl_epoch_s7),
       .lk_fixed_s7            (sctl_fixed_s7),
       .lk_owner_s7            (sctl_owner_s7),

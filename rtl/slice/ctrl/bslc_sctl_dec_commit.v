@@ -1,4 +1,4 @@
-// Decoupled S8 commit record: the registered S7 decision, its late drops and the ECC report.
+// Decoupled S8 commit record: the registered S7 decision and its late drops.
 module bslc_sctl_dec_commit #(
     parameter ROW_W  = 10,
     parameter DENT_W = 14
@@ -41,15 +41,11 @@ module bslc_sctl_dec_commit #(
     input [   ROW_W-1:0] lk_alt_row_s7,
     input [    24*5-1:0] lk_owner_s7,
 
-    // tag and reverse-pointer ECC
-    input [ 24*53-1:0] lk_corr_s7,
-    input [      23:0] lk_ecc_single_s7,
-    input [      23:0] lk_ecc_double_s7,
-    input [  24*7-1:0] lk_syndrome_s7,
-    input              lk_rp_single_s7,
-    input              lk_rp_double_s7,
-    input [       5:0] lk_rp_syndrome_s7,
-    input [DENT_W-1:0] lk_op_dent_s7,
+    // tag ECC and retired locations
+    input [24*53-1:0] lk_corr_s7,
+    input [     23:0] lk_ecc_single_s7,
+    input [     23:0] lk_ecc_double_s7,
+    input [     23:0] lk_retire_s7,
 
     // MSHR, queue and poison
     input              lk_mshr_alloc_s7,
@@ -131,15 +127,6 @@ module bslc_sctl_dec_commit #(
     output                    sctl_retry_leave_s8,
     output                    sctl_poison_clear_s8,
     output reg [         7:0] sctl_poison_vec_s8,
-    output reg                sctl_ecc_valid_s8,
-    output reg                sctl_ecc_uncorr_s8,
-    output reg [         1:0] sctl_ecc_array_s8,
-    output reg [         4:0] sctl_ecc_bank_s8,
-    output reg [   ROW_W-1:0] sctl_ecc_row_s8,
-    output reg [  DENT_W-1:0] sctl_ecc_dent_s8,
-    output reg [         6:0] sctl_ecc_syndrome_s8,
-    output reg                sctl_ecc_line_valid_s8,
-    output reg [        31:0] sctl_ecc_tag_s8,
     output                    sctl_mshr_ret_s8,
     output                    sctl_wbt_ret_s8,
     output     [         1:0] sctl_dop_ret_s8,
@@ -168,72 +155,14 @@ module bslc_sctl_dec_commit #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BANKS = SCTL_DEC_BANKS;
-  localparam WAYS = BSLC_DEC_WAYS;
   localparam TE_W = BSLC_TE_W_DEC;
 
   integer             b;
 
-  // ERROR REPORT
-  // A tag error goes first, because it replays the op and the reverse
-  // pointer of an evict pass is read again by the replay.
-  wire    [BANKS-1:0] lk_ecc_err = lk_ecc_single_s7 | lk_ecc_double_s7;
-  wire                lk_tag_err = |lk_ecc_err;
-  wire                lk_rp_err = lk_rp_single_s7 || lk_rp_double_s7;
-  wire                lk_any_double = |lk_ecc_double_s7;
-
-  // The lowest failing bank is reported, uncorrectable ones first, and its
-  // fields are picked with the one-hot vector. The lowest bank of each kind
-  // is found apart, with a prefix OR rather than a carry chain, so the late
-  // uncorrectable flag only selects between two one-hot vectors.
-  reg     [BANKS-1:0] lk_below_mask;
-  reg     [BANKS-1:0] lk_double_below;
-  reg     [BANKS-1:0] lk_single_below;
-  always @* begin
-    for (b = 0; b < BANKS; b = b + 1) begin
-      lk_below_mask      = ~({BANKS{1'b1}} << b);
-      lk_double_below[b] = |(lk_ecc_double_s7 & lk_below_mask);
-      lk_single_below[b] = |(lk_ecc_single_s7 & lk_below_mask);
-    end
-  end
-
-  wire    [BANKS-1:0] lk_double_pick = lk_ecc_double_s7 & ~lk_double_below;
-  wire    [BANKS-1:0] lk_single_pick = lk_ecc_single_s7 & ~lk_single_below;
-  // Both picks read out their fields, and the uncorrectable flag selects
-  // between the two results. Banks of a skew share its row, so the row
-  // needs only the skew of the pick.
-  reg [4:0] lk_double_bank;
-  reg [4:0] lk_single_bank;
-  reg [6:0] lk_double_syndrome;
-  reg [6:0] lk_single_syndrome;
-  reg [31:0] lk_double_tag;
-  reg [31:0] lk_single_tag;
-  always @* begin
-    lk_double_bank     = 5'd0;
-    lk_single_bank     = 5'd0;
-    lk_double_syndrome = 7'd0;
-    lk_single_syndrome = 7'd0;
-    lk_double_tag      = 32'd0;
-    lk_single_tag      = 32'd0;
-    for (b = 0; b < BANKS; b = b + 1) begin
-      lk_double_bank = lk_double_bank | ({5{lk_double_pick[b]}} & b[4:0]);
-      lk_single_bank = lk_single_bank | ({5{lk_single_pick[b]}} & b[4:0]);
-      lk_double_syndrome = lk_double_syndrome | ({7{lk_double_pick[b]}} & lk_syndrome_s7[7*b+:7]);
-      lk_single_syndrome = lk_single_syndrome | ({7{lk_single_pick[b]}} & lk_syndrome_s7[7*b+:7]);
-      lk_double_tag = lk_double_tag |
-          ({32{lk_double_pick[b]}} & lk_corr_s7[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W]);
-      lk_single_tag = lk_single_tag |
-          ({32{lk_single_pick[b]}} & lk_corr_s7[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W]);
-    end
-  end
-
-  wire lk_double_skew1 = |lk_double_pick[BANKS-1:WAYS];
-  wire lk_single_skew1 = |lk_single_pick[BANKS-1:WAYS];
-  wire lk_ecc_skew1 = lk_any_double ? lk_double_skew1 : lk_single_skew1;
-  wire [4:0] lk_ecc_bank = lk_any_double ? lk_double_bank : lk_single_bank;
-  wire [ROW_W-1:0] lk_ecc_row = lk_ecc_skew1 ? lk_bank_rows_s7[ROW_W*WAYS+:ROW_W] :
-      lk_bank_rows_s7[ROW_W-1:0];
-  wire [6:0] lk_ecc_syndrome = lk_any_double ? lk_double_syndrome : lk_single_syndrome;
-  wire [31:0] lk_ecc_tag = lk_any_double ? lk_double_tag : lk_single_tag;
+  // TAG ERRORS
+  // An op that read a tag error replays, whatever the error report shows.
+  wire [BANKS-1:0] lk_ecc_err = lk_ecc_single_s7 | lk_ecc_double_s7;
+  wire             lk_tag_err = |lk_ecc_err;
 
   // RESOURCE USE
   // Demands and replays hold an MSHR, a writeback tracker and two queue
@@ -290,7 +219,6 @@ module bslc_sctl_dec_commit #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sctl_valid_s8     <= 1'b0;
-      sctl_ecc_valid_s8 <= 1'b0;
       dc_replay_q       <= 1'b0;
       dc_act_q          <= SCTL_ACT_COMMIT;
       dc_ev_hit_q       <= 1'b0;
@@ -327,7 +255,6 @@ module bslc_sctl_dec_commit #(
       dc_trk_write_q    <= 1'b0;
     end else begin
       sctl_valid_s8 <= lk_valid_s7;
-      sctl_ecc_valid_s8 <= lk_valid_s7 && (lk_tag_err || lk_rp_err);
       dc_replay_q <= lk_valid_s7 && lk_tag_err && !lk_act_squash_s7;
       dc_act_q <= lk_act_squash_s7 ? SCTL_ACT_SQUASH :
           lk_act_retry_s7 ? SCTL_ACT_RETRY : SCTL_ACT_COMMIT;
@@ -367,7 +294,7 @@ module bslc_sctl_dec_commit #(
   end
 
   // A bank with an error gets its corrected entry, or an invalid one when the
-  // error is uncorrectable.
+  // error is uncorrectable or the location is retired.
   reg [BANKS*ROW_W-1:0] dc_rows_q;
   reg [    BANKS*5-1:0] dc_owner_q;
   reg [      ROW_W-1:0] dc_alt_row_q;
@@ -397,21 +324,13 @@ module bslc_sctl_dec_commit #(
     sctl_q2_s8 <= lk_q2_s7;
     sctl_retry_slot_s8 <= lk_retry_slot_s7;
     sctl_poison_vec_s8 <= lk_poison_match_s7;
-    sctl_ecc_uncorr_s8 <= lk_tag_err ? lk_any_double : lk_rp_double_s7;
-    sctl_ecc_array_s8 <= lk_tag_err ? BSLC_ARR_TAG : BSLC_ARR_RPTR;
-    sctl_ecc_bank_s8 <= lk_ecc_bank;
-    sctl_ecc_row_s8 <= lk_ecc_row;
-    sctl_ecc_dent_s8 <= lk_op_dent_s7;
-    sctl_ecc_syndrome_s8 <= lk_tag_err ? lk_ecc_syndrome : {1'b0, lk_rp_syndrome_s7};
-    sctl_ecc_line_valid_s8 <= lk_tag_err && !lk_any_double;
-    sctl_ecc_tag_s8 <= lk_ecc_tag;
     sctl_cap_vec_s8 <= lk_cap_vec_s7;
     sctl_move_dirty_s8 <= lk_move_dirty_s7;
     sctl_trk_write_idx_s8 <= lk_trk_write_idx_s7;
     sctl_rp_waddr_s8 <= lk_rp_waddr_s7;
     sctl_rp_wdata_s8 <= lk_rp_wdata_s7;
     for (b = 0; b < BANKS; b = b + 1) begin
-      if (lk_ecc_double_s7[b]) begin
+      if (lk_ecc_double_s7[b] || lk_retire_s7[b]) begin
         sctl_tag_entry_s8[TE_W*b+:TE_W] <= {TE_W{1'b0}};
       end else if (lk_ecc_single_s7[b]) begin
         sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_corr_s7[TE_W*b+:TE_W];

@@ -15,6 +15,7 @@ module bslc_sctl_dec_lookup #(
     input [23:0] trk_loc_lock_s7,
     input [23:0] stop_vec_s7,
     input [23:0] dent_held_s7,
+    input [23:0] retired_s7,
     input        over_cap_s7,
     input [ 8:0] prng_bits,
 
@@ -97,7 +98,10 @@ module bslc_sctl_dec_lookup #(
 
   // TAG ECC
   // The decision uses the stored bits. The decoders only feed the repair
-  // write and the replay of an op that saw an error.
+  // write and the replay of an op that saw an error. A retired location
+  // reads as an invalid entry without errors.
+  wire [BANKS-1:0] lk_dec_single;
+  wire [BANKS-1:0] lk_dec_double;
   genvar g;
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_dec
@@ -108,14 +112,18 @@ module bslc_sctl_dec_lookup #(
           .data      (lk_rdata_s7[ST_W*g+:TE_W]),
           .check     (lk_rdata_s7[ST_W*g+TE_W+:BSLC_TE_CHECK_W]),
           .data_corr (lk_corr[TE_W*g+:TE_W]),
-          .err_single(lk_ecc_single[g]),
-          .err_double(lk_ecc_double[g]),
+          .err_single(lk_dec_single[g]),
+          .err_double(lk_dec_double[g]),
           .syndrome  (lk_syndrome[7*g+:7])
       );
-      assign lk_ent[TE_W*g+:TE_W] = lk_rdata_s7[ST_W*g+:TE_W];
+      assign lk_ent[TE_W*g+:TE_W] = lk_rdata_s7[ST_W*g+:TE_W] &
+          ~({{(TE_W - 1) {1'b0}}, retired_s7[g]} << BSLC_TE_VALID_BIT);
       assign lk_bank_rows[ROW_W*g+:ROW_W] = lk_rows_s7[ROW_W*(g/WAYS)+:ROW_W];
     end
   endgenerate
+
+  assign lk_ecc_single = lk_dec_single & ~retired_s7;
+  assign lk_ecc_double = lk_dec_double & ~retired_s7;
 
   // COMPARE
   reg [BANKS-1:0] lk_valid_c;
@@ -158,7 +166,7 @@ module bslc_sctl_dec_lookup #(
 
   // DEMAND CANDIDATES
   // No demand fill goes to the stopped row.
-  wire [BANKS-1:0] lk_unlocked = ~mshr_loc_lock_s7 & ~trk_loc_lock_s7;
+  wire [BANKS-1:0] lk_unlocked = ~mshr_loc_lock_s7 & ~trk_loc_lock_s7 & ~retired_s7;
   wire [BANKS-1:0] lk_cand = lk_unlocked & ~stop_vec_s7;
   wire [BANKS-1:0] lk_cand_inv = lk_cand & ~lk_valid_c;
   wire [BANKS-1:0] lk_cand_valid = lk_cand & lk_valid_c;

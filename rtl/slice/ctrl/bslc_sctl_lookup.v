@@ -15,6 +15,7 @@ module bslc_sctl_lookup #(
     input [15:0] trk_loc_lock_s7,
     input [15:0] mnt_loc_lock_s7,
     input [15:0] stop_vec_s7,
+    input [15:0] retired_s7,
     input        over_cap_s7,
     input [ 7:0] prng_bits,
 
@@ -66,6 +67,9 @@ module bslc_sctl_lookup #(
   // The decision uses the stored bits. The decoder runs beside it and only
   // feeds the repair write and the replay of an op that saw an error, so no
   // path runs from the tag register through the decoder into the decision.
+  // A retired location reads as an invalid entry without errors.
+  wire [15:0] lk_dec_single;
+  wire [15:0] lk_dec_double;
   genvar g;
   generate
     for (g = 0; g < 16; g = g + 1) begin : g_dec
@@ -76,13 +80,17 @@ module bslc_sctl_lookup #(
           .data      (lk_rdata_s7[ST_W*g+:TE_W]),
           .check     (lk_rdata_s7[ST_W*g+TE_W+:BSLC_TE_CHECK_W]),
           .data_corr (lk_corr[TE_W*g+:TE_W]),
-          .err_single(lk_ecc_single[g]),
-          .err_double(lk_ecc_double[g]),
+          .err_single(lk_dec_single[g]),
+          .err_double(lk_dec_double[g]),
           .syndrome  (lk_syndrome[7*g+:7])
       );
-      assign lk_ent[TE_W*g+:TE_W] = lk_rdata_s7[ST_W*g+:TE_W];
+      assign lk_ent[TE_W*g+:TE_W] = lk_rdata_s7[ST_W*g+:TE_W] &
+          ~({{(TE_W - 1) {1'b0}}, retired_s7[g]} << BSLC_TE_VALID_BIT);
     end
   endgenerate
+
+  assign lk_ecc_single = lk_dec_single & ~retired_s7;
+  assign lk_ecc_double = lk_dec_double & ~retired_s7;
 
   // COMPARE
   // A destination pass reads its own source entry in the source bank and
@@ -127,7 +135,7 @@ module bslc_sctl_lookup #(
   // It prefers an invalid location in a new-key row, because a line placed
   // in an old-key row is captured again later, then any invalid location.
   // The stopped row is allowed there, and no partition cap applies.
-  wire [15:0] lk_unlocked = ~mshr_loc_lock_s7 & ~trk_loc_lock_s7 & ~mnt_loc_lock_s7;
+  wire [15:0] lk_unlocked = ~mshr_loc_lock_s7 & ~trk_loc_lock_s7 & ~mnt_loc_lock_s7 & ~retired_s7;
   wire [15:0] lk_new_row = lk_epoch_s7 ^ {16{kc_epoch}};
   wire [15:0] lk_base = lk_move ? (lk_unlocked & ~lk_move_bank) : (lk_unlocked & ~stop_vec_s7);
   wire [15:0] lk_first_mask = lk_move ? (~lk_valid_c & lk_new_row) : lk_own;
