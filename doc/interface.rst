@@ -2190,7 +2190,10 @@ lookup reports.
        is repeated.
 
 A lookup that reads a repaired location without an error frees its table
-entry, since the repair held. Only the reported error changes the table,
+entry, since the repair held. A location that a relocation tracker holds
+for its move is repaired again instead of retired, and its lookups are
+repeated until the move has cleared it. That wait is the relocation tracker
+term of ``T_S``. Only the reported error changes the table,
 and a lookup that reads several failing entries reports them on its
 successive passes.
 
