@@ -153,7 +153,10 @@ Limits, errors and mode changes
      - serious
      - Poisoned-line table of 8 entries per slice. Poison flags travel
        through the swap buffer and writeback staging. A clean line in motion
-       is refetched.
+       is refetched. A write to a skewed line in motion before its source
+       read is merged at the source location and acknowledged after that
+       read is checked, so its bytes are never lost after an OKAY and a
+       clean line that took it is refetched, not poisoned.
      - Top-level ``ecc`` and unit ``sdat_dirty_double_s1``: double-bit
        error in a dirty victim, then reads (SLVERR). Top-level ``rekey_ecc``
        and unit ``sdat_swap_errors_s1``: single and double errors in clean

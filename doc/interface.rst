@@ -1173,8 +1173,10 @@ model must accept both.
    * - Same-ID transactions of one port, one cacheable and one pass-through
      - The responses still leave in ID order.
    * - A write to a line that relocation is moving
-     - Acknowledged without waiting. In the skewed build it is merged into
-       the moving line, and in the decoupled build it is applied at the
+     - Acknowledged without waiting for the move. In the skewed build it is
+       merged at the source location before the source read and into the
+       swap entry after it, and is acknowledged once the data it merges
+       with has been checked. In the decoupled build it is applied at the
        line's data entry, which the move keeps. After the move the line
        holds every acknowledged write in order. A read of a line in motion
        waits until the move ends. The outcome is the same as without the
@@ -1531,9 +1533,13 @@ These concern relocation in the skewed build.
   location from the destination-pass commit until the destination write
   lands.
 * A read that meets the line lock waits in the retry FIFO with the tracker
-  as its holder. A write that meets it merges into the tracker's swap entry
-  and is acknowledged there, including while the destination pass is in
-  flight, because that pass is behind it.
+  as its holder. A write that meets it is merged at the source location by
+  a read-merge-write ahead of the source read, including while the
+  destination pass is in flight, because that pass is behind it. The write
+  is acknowledged when its own read of the source has been checked, so an
+  uncorrectable word is handled as for a write to the line out of motion.
+  The models merged such a write into the swap entry. The design merges
+  there only writes that arrive after the source read (CE-7, CE-8).
 * After the destination pass a request for the line is an ordinary hit at
   the destination, and the data side orders it against the pending
   destination write (CE-7).
@@ -2053,10 +2059,15 @@ Downstream responses
    * - Refetch of a clean line (ID 0x40)
      - The line stays resident with its uncorrectable word. The operation
        that waited for the refetch completes as for a dirty line with an
-       uncorrectable error (a read returns SLVERR, bytes written into the
-       failing word are not applied and the write returns SLVERR). The next
-       access to the line refetches it again. ``IRQ_STATUS.ECC_UNCORR`` is
-       set.
+       uncorrectable error, except that it carries the code that memory
+       returned for the refetch (SLVERR or DECERR) where a dirty line would
+       return SLVERR. A read returns that code on its beats. A partial write
+       whose bytes fall into the failing word without covering it is not
+       applied there and returns that code, and a write that touches only
+       good words or covers the failing word completely returns OKAY. A
+       relocation source read moves the failing word as a poisoned word.
+       The line stays clean, so the next access to it refetches it again.
+       ``IRQ_STATUS.ECC_UNCORR`` is set.
    * - Writeback of a dirty victim, of a line evicted by relocation, or of a
        clean-invalidate
      - The data is lost. The line enters the poisoned-line table and
@@ -2120,17 +2131,21 @@ for those registers.
      - The victim is not written back. Its line enters the poisoned-line
        table. ``ECC_UNCORR`` status is set.
    * - Data, dirty line in motion
-     - Poisoned words stay poisoned at the destination. Writes merged during
-       the move clear the words they cover completely. A write merged before
-       the source read has been answered OKAY, so bytes that it wrote into a
-       word that then turns out uncorrectable are lost with that word, and
-       later reads of the word return SLVERR. A write merged after the
-       source read follows the rules of a partial write above.
+     - Poisoned words stay poisoned at the destination. A write to the line
+       during the move is answered only after the data it merges with has
+       been checked, and exactly as a partial write to the line out of
+       motion (the partial-write row above). Words that it covers completely become good.
+       Bytes that it writes into a word that stays uncorrectable are not
+       applied, and the write returns SLVERR. In the skewed build a write
+       that arrives before the source read is merged at the source location
+       as a read-merge-write, and one that arrives after it is merged into
+       the swap entry.
    * - Data, uncorrectable, clean line in motion
      - The line is refetched as for any clean line, and the move then goes
-       on with memory's data. A clean line that took a merged write before
-       its source read is treated as dirty, so its failing words are
-       poisoned instead.
+       on with memory's data. A partial write merged before the source read
+       finds the error itself, so the line is refetched and the write merged
+       into memory's data, as for a clean line out of motion. The line is
+       not poisoned, and the write returns OKAY.
    * - Reverse pointer, correctable
      - The corrected pointer is used for the owner check, and the same fill
        rewrites it. ``ECC_CORR`` status is set.
@@ -2352,6 +2367,11 @@ An accepted read or write therefore completes within 58,711,296 counted
 cycles at full size with equal weights (about 183 ms at 320 MHz), and within
 961,339,904 with a weight of 255. Smaller parameters give a smaller figure
 from the same formulas.
+
+A write to a line in motion is acknowledged after the check of the data it
+merges with. In the skewed build that is its own read of the source
+location, one data op with at most one refetch hold, which ``Pp`` and
+``T_L`` already cover, so the bound is the same.
 
 Bound of one request
 ~~~~~~~~~~~~~~~~~~~~
