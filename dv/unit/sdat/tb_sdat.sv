@@ -21,6 +21,7 @@ module tb_sdat;
 
   localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] SLVERR = 2'b10;
+  localparam bit [1:0] DECERR = 2'b11;
 
   // CLOCK AND RESET
   logic clk = 0;
@@ -988,6 +989,37 @@ module tb_sdat;
     if (n_refetch_err != 1)
       fail($sformatf("%0d refetch errors reported, expected 1", n_refetch_err));
     if (last_ev_loc != 10) fail($sformatf("beat 0 event location %h", last_ev_loc));
+
+    // The op behind a failed refetch carries memory's code, here DECERR, for
+    // a read and for a partial write into the failing word, while a write
+    // that covers the word whole is applied
+    make_resident(42, 12, 0);
+    flip_double(12, 6);
+    u_mem.fail_rd_code = DECERR;
+    u_mem.fail_rd[la_of(line_tag[42])] = 1;
+    id = take_id(1, 0, DECERR, 0);
+    drive_dop(RD_HIT, 12, 0, id, 0, line_tag[42], 0, OKAY);
+    cycle();
+    drain();
+    u_mem.fail_rd[la_of(line_tag[42])] = 1;
+    stage_write(dp, 64'h0030_0000_0000_0000, slot_p);
+    id = take_id(0, 0, DECERR, 0);
+    drive_dop(WR_MERGE, 12, slot_p, id, 0, line_tag[42], 0, OKAY);
+    cycle();
+    drain();
+    u_mem.fail_rd[la_of(line_tag[42])] = 1;
+    stage_write(dp, 64'h00FF_0000_0000_0000, slot_p);
+    id = take_id(0, 0, OKAY, 0);
+    drive_dop(WR_MERGE, 12, slot_p, id, 0, line_tag[42], 0, OKAY);
+    golden[42]    = merge(golden[42], dp, 64'h00FF_0000_0000_0000);
+    loc_dirty[12] = 1;
+    cycle();
+    drain();
+    u_mem.fail_rd_code = SLVERR;
+    if (n_refetch_err != 4)
+      fail($sformatf("%0d refetch errors reported, expected 4", n_refetch_err));
+    op_read(42, 1, 0);
+    drain();
   endtask
 
   // Double errors in a dirty line, met by reads, partial writes and the victim read
@@ -1229,25 +1261,48 @@ module tb_sdat;
     loc_mshr[where[l]] = 1;
   endtask
 
-  // A write to a captured line, merged into its swap entry
+  // A write to a captured line. Before the source read it is a read-merge-write
+  // at the source location with the line's dirty state, answered as a write
+  // to the line out of motion: a clean line with a double error is refetched
+  // first, and in a dirty one bytes aimed at a word that stays uncorrectable
+  // are dropped with SLVERR. After the source read it merges into the swap
+  // entry under the same rule.
   task automatic swap_write(int t, bit [511:0] data, bit [63:0] mask, bit [1:0] resp);
     int slot, id;
     int l = sw_line[t];
+    int src = where[l];
+    bit dirty = loc_dirty[src] || sw_written[t] != 0;
+    bit [7:0] bad;
     wait_res(1, 1, 0, 0);
     stage_write(data, mask, slot);
-    id = take_id(0, 0, resp, 0);
-    drive_dop(SWAP_WR, 0, slot, id, 0, line_tag[l], 0, OKAY);
-    sctl_dop_trk = t;
     if (!sw_sent[t]) begin
-      golden[l] = merge(golden[l], data, mask);
+      bad = dirty ? (gpoison[l] | dbl_words[src]) : dbl_words[src];
+      if (!dirty && bad != 0) begin
+        bad = 0;
+        dbl_words[src] = 0;
+        flipped[src] = 0;
+      end
       sw_written[t] |= mask;
     end else begin
-      for (int w = 0; w < 8; w++) begin
-        if (gpoison[l][w] && mask[8*w+:8] != 8'hFF) mask[8*w+:8] = 8'h00;
-        if (mask[8*w+:8] == 8'hFF) gpoison[l][w] = 0;
-      end
-      golden[l] = merge(golden[l], data, mask);
+      bad = gpoison[l];
     end
+    for (int w = 0; w < 8; w++) begin
+      if (bad[w] && mask[8*w+:8] != 8'hFF && mask[8*w+:8] != 8'h00) begin
+        mask[8*w+:8] = 8'h00;
+        resp = SLVERR;
+      end
+      if (mask[8*w+:8] == 8'hFF) bad[w] = 0;
+    end
+    if (!sw_sent[t]) begin
+      if (dirty) gpoison[l] = bad;
+      dbl_words[src] = bad;
+    end else begin
+      gpoison[l] = bad;
+    end
+    golden[l] = merge(golden[l], data, mask);
+    id = take_id(0, 0, resp, 0);
+    drive_dop(SWAP_WR, sw_sent[t] ? 0 : src, slot, id, 0, line_tag[l], dirty, OKAY);
+    sctl_dop_trk = t;
     cycle();
   endtask
 
@@ -1441,6 +1496,35 @@ module tb_sdat;
     op_read(46, 1, 0);
     drain();
     if (u_mem.refetch_count != refetch_before + 1) fail("poisoned clean line was not refetched");
+
+    // a partial write before the source read of a clean line with a double
+    // error refetches the line, merges into memory's data and returns OKAY
+    make_resident(47, 407, 0);
+    flip_double(407, 2);
+    refetch_before = u_mem.refetch_count;
+    capture(7, 47);
+    swap_write(7, rand_line(), 64'h0000_0000_000F_0000, OKAY);
+    move(7, 417);
+    drain();
+    if (u_mem.refetch_count != refetch_before + 1)
+      fail("clean line with a write merged before its source read was not refetched");
+    if (gpoison[47] != 0) fail("clean line with a write merged before its source read poisoned");
+    op_read(47, 1, 0);
+    drain();
+
+    // in a dirty line a write before the source read into the failing word
+    // is answered SLVERR, and one that covers another failing word clears it
+    make_resident(48, 408, 1);
+    flip_double(408, 5);
+    flip_double(408, 1);
+    capture(8, 48);
+    swap_write(8, rand_line(), 64'h0000_0F00_0000_0000, OKAY);
+    swap_write(8, rand_line(), 64'h0000_0000_0000_FF00, OKAY);
+    move(8, 418);
+    if (gpoison[48] != 8'h20) fail($sformatf("reference poison %h, expected 20", gpoison[48]));
+    drain();
+    op_read(48, 1, 0);
+    drain();
   endtask
 
   // Destination writes under a full queue. First the head is blocked by

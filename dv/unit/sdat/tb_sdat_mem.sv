@@ -48,6 +48,7 @@ module tb_sdat_mem #(
   // IMAGE AND INJECTION
   bit [511:0] image[bit [33:0]];
   int fail_rd[bit [33:0]];
+  bit [1:0] fail_rd_code = 2'b10;  // response of an injected read failure
   int fail_wr[bit [33:0]];
 
   // STATISTICS
@@ -101,7 +102,7 @@ module tb_sdat_mem #(
   function automatic bit [1:0] pick_rd_resp(bit [33:0] la);
     if (fail_rd.exists(la) && fail_rd[la] > 0) begin
       fail_rd[la]--;
-      return 2'b10;
+      return fail_rd_code;
     end
     if ($urandom_range(99) < rd_err_pct) return 2'b10;
     return 2'b00;

@@ -488,12 +488,14 @@ module bslc_sctl_decide #(
       lk_hold_gen  = wbt_gen[2*lk_wbt_holder+:2];
     end else if (lk_trk_locked && lk_write) begin
       // WRITE TO A LINE IN MOTION
-      // The write merges into the swap entry ahead of the source read and is
-      // acknowledged by the data side, so it never waits for the move.
+      // The write merges at the source location ahead of the source read and
+      // is acknowledged by the data side, so it never waits for the move. It
+      // carries the line's dirty state, so a clean line is refetched.
       lk_ev_hit   = 1'b1;
       lk_swap_wr  = 1'b1;
       lk_q2_valid = 1'b1;
-      lk_q2 = make_q(1'b1, SCTL_DOP_SWAP_WR, lk_swap_loc, 6'd0, lk_tag, 1'b1, lk_part, Q_PLAIN);
+      lk_q2 = make_q(1'b1, SCTL_DOP_SWAP_WR, lk_swap_loc, 6'd0, lk_tag,
+                     trk_dirty[lk_trk_line_holder], lk_part, Q_PLAIN);
       lk_q2[SCTL_Q_TRK_LSB+:4] = lk_trk_line_holder;
       lk_q2[SCTL_Q_WRITE_BIT] = 1'b1;
     end else if (lk_trk_locked) begin

@@ -420,6 +420,7 @@ module bslc_sdat #(
   wire refill_issue;
   wire [13:0] rf_loc;
   wire force_dirty;
+  wire [1:0] force_resp;
   wire squash;
   wire [31:0] s3_tag = s3_op_q[BSLC_DQ_TAG_LSB+:32];
 
@@ -436,11 +437,13 @@ module bslc_sdat #(
       .ar_accept  (rf_ar_accept),
       .line_valid (rf_line_valid),
       .line_err   (rf_resp[1]),
+      .line_resp  (rf_resp),
       .busy       (rf_busy),
       .refill     (refill_issue),
       .loc        (rf_loc),
       .issue      (dq_issue),
       .force_dirty(force_dirty),
+      .force_resp (force_resp),
       .ev_err     (sdat_ev_refetch_err)
   );
 
@@ -493,6 +496,7 @@ module bslc_sdat #(
       .rf_loc        (rf_loc),
       .rf_tag        (rf_tag),
       .force_dirty   (force_dirty),
+      .force_resp    (force_resp),
       .squash        (squash),
       .s1_valid      (s1_valid_q),
       .s1_op         (s1_op_q),
@@ -831,17 +835,20 @@ module bslc_sdat #(
   assign sdat_mshr_done_resp = s3_fill_err ? s3_resp : BSLC_RESP_OKAY;
 
   // READ RESPONSES AND WRITE ACKNOWLEDGES
-  reg [1:0] rsp3_resp;
+  // An op that runs again after a failed refetch carries memory's code, and
+  // any other op finding an uncorrectable word answers SLVERR.
+  wire [1:0] s3_uncorr_resp = s3_resp[1] ? s3_resp : BSLC_RESP_SLVERR;
+  reg  [1:0] rsp3_resp;
   always @(*) begin
     if (s3_rderr) rsp3_resp = s3_resp;
     else if (s3_fill) rsp3_resp = s3_fill_err ? s3_resp : BSLC_RESP_OKAY;
-    else rsp3_resp = s3_double_any ? BSLC_RESP_SLVERR : BSLC_RESP_OKAY;
+    else rsp3_resp = s3_double_any ? s3_uncorr_resp : BSLC_RESP_OKAY;
   end
 
   reg [1:0] ack3_resp;
   always @(*) begin
     if (s3_rderr) ack3_resp = s3_resp;
-    else if (s3_merge && s3_rmw_bad) ack3_resp = BSLC_RESP_SLVERR;
+    else if (s3_merge && s3_rmw_bad) ack3_resp = s3_uncorr_resp;
     else if (s3_swap_merge && swap_merge_bad) ack3_resp = BSLC_RESP_SLVERR;
     else ack3_resp = BSLC_RESP_OKAY;
   end
@@ -916,7 +923,7 @@ module bslc_sdat #(
   assign sl_m_arqos             = 4'd0;
 
   // verilator lint_off UNUSEDSIGNAL
-  wire unused_ok = &{1'b0, xsl_req, sctl_dop_part, sctl_fetch_part, s3_pa, rf_resp[0]};
+  wire unused_ok = &{1'b0, xsl_req, sctl_dop_part, sctl_fetch_part, s3_pa};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -31,6 +31,7 @@ module bslc_sdat_issue #(
     input [13:0] rf_loc,
     input [31:0] rf_tag,
     input        force_dirty,
+    input [ 1:0] force_resp,
     input        squash,
 
     // OPS IN STAGES 1 TO 3
@@ -127,14 +128,21 @@ module bslc_sdat_issue #(
   wire hd_ack = hd_full || hd_merge || hd_mload || hd_rderr_wr || hd_swap_wr;
   wire hd_wdb = hd_full || hd_merge || hd_mload || hd_around || hd_rderr_wr || hd_swap_wr;
 
+  // WRITES TO A LINE IN MOTION
+  // A write that meets a captured line before its source read is merged in
+  // place at the source location, which the tracker still locks. It then
+  // reads the source itself and is answered as a write out of motion, and
+  // the source read that follows takes the merged line.
+  wire hd_inplace = hd_merge || hd_swap_wr;
+
   // PENDING DESTINATIONS
   // A write to a destination whose source read is done goes into the swap
   // entry until the line is taken for its destination write. Any other op on
   // the location waits until the destination write has landed. The
   // destination write lands at once, so a later write is ordered as usual.
   assign hd_to_swap = (hd_full || hd_merge) && hd_dest_open;
-  assign hd_ramrd   = (hd_rd || hd_merge || hd_victim || hd_swap_rd) && !hd_to_swap;
-  wire hd_wloc = (hd_full || hd_merge) && !hd_to_swap;
+  assign hd_ramrd   = (hd_rd || hd_inplace || hd_victim || hd_swap_rd) && !hd_to_swap;
+  wire hd_wloc = (hd_full || hd_inplace) && !hd_to_swap;
   assign hd_dest_wait = hd_dest && !hd_to_swap && (hd_ramrd || hd_full);
 
   // SAME-LOCATION INTERLOCK
@@ -163,7 +171,7 @@ module bslc_sdat_issue #(
                         {2'd0, s3_valid && s3_op[BSLC_PW_RSP]};
   wire rsp_room_early = ({1'b0, rsp_count} + {1'b0, rsp_held}) < BSLC_RSP_DEPTH[3:0];
   wire fill_sure = cand_valid && !(cand_resp[1] && cand_merge) && (!cand_fwd || rsp_room_early);
-  wire hd_reads = hd_rd || hd_merge || hd_victim || hd_swap_rd;
+  wire hd_reads = hd_rd || hd_inplace || hd_victim || hd_swap_rd;
 
   assign ram_read = dq_head_valid && hd_reads && !hold && !fill_sure && !port_full && !lock_any &&
                     !(read_dropped_q && wq_queued) && !dest_write;
@@ -232,6 +240,8 @@ module bslc_sdat_issue #(
   always @(*) begin
     dop_entry = dq_head;
     dop_entry[BSLC_DQ_DIRTY_BIT] = dq_head[BSLC_DQ_DIRTY_BIT] || force_dirty;
+    if (force_dirty) dop_entry[BSLC_DQ_RESP_LSB+:2] = force_resp;
+    if (hd_swap_wr) dop_entry[BSLC_DQ_KIND_LSB+:4] = BSLC_DOP_WR_MERGE;
     if (hd_to_swap) dop_entry[BSLC_DQ_TRK_LSB+:6] = {2'd0, hd_dest_idx};
   end
 
@@ -253,7 +263,7 @@ module bslc_sdat_issue #(
     end else begin
       op[BSLC_DQ_W-1:0] = dop_entry;
       op[BSLC_PW_DOP]   = 1'b1;
-      op[BSLC_PW_SWAP]  = hd_swap_wr || hd_swap_rd || hd_to_swap;
+      op[BSLC_PW_SWAP]  = hd_swap_rd || hd_to_swap;
       op[BSLC_PW_WLOC]  = hd_wloc;
       op[BSLC_PW_RAMRD] = hd_ramrd;
       op[BSLC_PW_RSP]   = hd_rsp;
@@ -277,7 +287,7 @@ module bslc_sdat_issue #(
   always @(*) begin
     busy_vec   = {SWAPS{1'b0}};
     disarm_vec = {SWAPS{1'b0}};
-    if (dq_issue && (hd_swap_wr || hd_to_swap)) busy_vec[dop_entry[BSLC_DQ_TRK_LSB+:SWAP_W]] = 1'b1;
+    if (dq_issue && hd_to_swap) busy_vec[dop_entry[BSLC_DQ_TRK_LSB+:SWAP_W]] = 1'b1;
     if (s1_valid && s1_op[BSLC_PW_SWAP]) busy_vec[s1_swap_idx] = 1'b1;
     if (s2_valid && s2_op[BSLC_PW_SWAP]) busy_vec[s2_swap_idx] = 1'b1;
     if (s3_valid && s3_op[BSLC_PW_SWAP]) busy_vec[s3_swap_idx] = 1'b1;

@@ -16,6 +16,7 @@ module bslc_sdat_rfetch #(
     input         ar_accept,
     input         line_valid,
     input         line_err,
+    input  [ 1:0] line_resp,
 
     // PIPELINE
     output             busy,
@@ -23,6 +24,7 @@ module bslc_sdat_rfetch #(
     output [LOC_W-1:0] loc,
     input              issue,
     output             force_dirty,
+    output [      1:0] force_resp,
     output             ev_err
 );
 
@@ -36,15 +38,18 @@ module bslc_sdat_rfetch #(
   reg [     31:0] tag_q;
   reg [LOC_W-1:0] loc_q;
   reg             force_q;
+  reg [      1:0] force_resp_q;  // code of the failed refetch
 
   // The op that waited runs again as if its line were dirty, so a second
-  // uncorrectable error is answered rather than refetched again.
+  // uncorrectable error is answered rather than refetched again. After a
+  // failed refetch it carries the code that memory returned.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= RF_IDLE;
       tag_q   <= 32'd0;
       loc_q   <= {LOC_W{1'b0}};
       force_q <= 1'b0;
+      force_resp_q <= 2'd0;
     end else begin
       case (state_q)
         RF_IDLE: begin
@@ -60,16 +65,18 @@ module bslc_sdat_rfetch #(
         RF_WAIT: begin
           if (line_valid) begin
             if (line_err) begin
-              state_q <= RF_IDLE;
-              force_q <= 1'b1;
+              state_q      <= RF_IDLE;
+              force_q      <= 1'b1;
+              force_resp_q <= line_resp;
             end else begin
               state_q <= RF_FILL;
             end
           end
         end
         default: begin
-          state_q <= RF_IDLE;
-          force_q <= 1'b1;
+          state_q      <= RF_IDLE;
+          force_q      <= 1'b1;
+          force_resp_q <= 2'd0;
         end
       endcase
       if (issue) force_q <= 1'b0;
@@ -82,6 +89,7 @@ module bslc_sdat_rfetch #(
   assign refill      = state_q == RF_FILL;
   assign loc         = loc_q;
   assign force_dirty = force_q;
+  assign force_resp  = force_resp_q;
   assign ev_err      = state_q == RF_WAIT && line_valid && line_err;
 
 endmodule
