@@ -271,8 +271,8 @@ module bslc_port_chk (
   else $error("%m: crossbar response while the ROB write port is busy");
 
   a_rsp_written :
-  assert property (@(posedge clk) disable iff (!rst_n) xbar_rsp_valid |-> rob_write)
-  else $error("%m: slice response not written into the ROB in the cycle it arrived");
+  assert property (@(posedge clk) disable iff (!rst_n) xbar_rsp_valid |=> rob_write)
+  else $error("%m: slice response not written into the ROB in the cycle after it arrived");
 
   genvar s;
   generate

@@ -86,18 +86,40 @@ module bslc_port_rob (
     end
   end
 
+  // RESPONSE REGISTER
+  // A slice response is registered at the port boundary before it writes the
+  // ROB and wakes the read control. This keeps the slice response FIFO and
+  // the crossbar arbiter out of the read-control paths, for one cycle of hit
+  // latency.
+  reg         rsp_valid_q;
+  reg [  1:0] rsp_resp_q;
+  reg [  6:0] rsp_slot_q;
+  reg [511:0] rsp_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rsp_valid_q <= 1'b0;
+    else rsp_valid_q <= xbar_rsp_valid;
+  end
+
+  always @(posedge clk) begin
+    if (xbar_rsp_valid) begin
+      rsp_resp_q <= xbar_rsp_meta[BSLC_RSP_RESP_LSB+:BSLC_AXI_RESP_W];
+      rsp_slot_q <= xbar_rsp_meta[BSLC_RSP_TOKEN_LSB+:BSLC_TOKEN_W];
+      rsp_data_q <= xbar_rsp_data;
+    end
+  end
+
   // WRITE PORT
   // Slice responses own the write port, so the crossbar is never held off.
   // An EXOKAY never reaches the master, because exclusives are served as
   // normal accesses.
-  wire [1:0] xbar_resp_raw = xbar_rsp_meta[BSLC_RSP_RESP_LSB+:BSLC_AXI_RESP_W];
-  wire [1:0] xbar_resp = (xbar_resp_raw == BSLC_RESP_EXOKAY) ? BSLC_RESP_OKAY : xbar_resp_raw;
-  wire [6:0] xbar_slot = xbar_rsp_meta[BSLC_RSP_TOKEN_LSB+:BSLC_TOKEN_W];
+  wire [1:0] xbar_resp = (rsp_resp_q == BSLC_RESP_EXOKAY) ? BSLC_RESP_OKAY : rsp_resp_q;
+  wire [6:0] xbar_slot = rsp_slot_q;
 
-  wire rob_we = xbar_rsp_valid;
+  wire rob_we = rsp_valid_q;
   wire [6:0] rob_waddr = xbar_slot;
-  wire [PORT_ROB_COL_W-1:0] rob_wdata0 = {xbar_resp, xbar_rsp_data[255:0]};
-  wire [PORT_ROB_COL_W-1:0] rob_wdata1 = {xbar_resp, xbar_rsp_data[511:256]};
+  wire [PORT_ROB_COL_W-1:0] rob_wdata0 = {xbar_resp, rsp_data_q[255:0]};
+  wire [PORT_ROB_COL_W-1:0] rob_wdata1 = {xbar_resp, rsp_data_q[511:256]};
 
   // READ PORT
   wire rob_re0 = rdc_iss_valid && !rdc_iss_pass && !rdc_iss_col;
