@@ -429,7 +429,7 @@ bind bslc_sdat bslc_sdat_chk #(
     .ram_we(ram_write),
     .ram_rd_issue(ram_read && dq_issue && u_issue.hd_ramrd),
     .ram_addr(ram_addr),
-    .ram_corr_next(we3 && (s3_rd || s3_victim)),
+    .ram_corr_next(we3 && (u_retire.s3_rd || u_retire.s3_victim)),
     .wq_push(u_wq.wq_push),
     .wq_pop(u_wq.wq_pop),
     .issue_writer(s0_valid && s0_op[BSLC_PW_WLOC]),
@@ -439,7 +439,7 @@ bind bslc_sdat bslc_sdat_chk #(
       s3_valid_q && s3_op_q[BSLC_PW_WLOC], s2_valid_q && s2_op_q[BSLC_PW_WLOC], s1_valid_q && s1_op_q[BSLC_PW_WLOC]
     }),
     .stage_loc({s3_loc, s2_op_q[BSLC_DQ_LOC_LSB+:14], s1_op_q[BSLC_DQ_LOC_LSB+:14]}),
-    .retire_no_write(live3 && s3_op_q[BSLC_PW_WLOC] && !we3),
+    .retire_no_write(u_retire.live3 && s3_op_q[BSLC_PW_WLOC] && !we3),
     .dest_land(dest_write),
     .reloc_done(sdat_reloc_done),
     .reloc_done_idx(sdat_reloc_done_idx),

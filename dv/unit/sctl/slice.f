@@ -32,6 +32,7 @@ rtl/slice/data/bslc_sdat_rfetch.v
 rtl/slice/data/bslc_sdat_issue.v
 rtl/slice/data/bslc_sdat_check.v
 rtl/slice/data/bslc_sdat_rsp.v
+rtl/slice/data/bslc_sdat_retire.v
 rtl/slice/data/bslc_sdat_swap.v
 rtl/slice/data/bslc_sdat_wq.v
 rtl/slice/data/bslc_sdat_pa.v

@@ -144,8 +144,6 @@ module bslc_sdat #(
   localparam SWAPS = BSLC_SDAT_SWAPS;
   localparam SWAP_W = BSLC_SDAT_SWAP_W;
 
-  integer i;
-
   // READY REGISTER
   reg ready_q;
   always @(posedge clk or negedge rst_n) begin
@@ -661,58 +659,64 @@ module bslc_sdat #(
     s3_new_q <= s2_new;
   end
 
-  // STAGE 3 DECODE
-  wire [  3:0] s3_kind = s3_op_q[BSLC_DQ_KIND_LSB+:4];
-  wire         s3_dop = s3_op_q[BSLC_PW_DOP];
-  wire         s3_swap = s3_op_q[BSLC_PW_SWAP];
-  wire         s3_fill = s3_op_q[BSLC_PW_FILL];
-  wire         s3_refill = s3_op_q[BSLC_PW_REFILL];
-  wire         live3 = s3_valid_q && !s3_refetch_q;
-  wire         s3_rd = s3_dop && s3_kind == BSLC_DOP_RD_HIT;
-  wire         s3_full = s3_dop && s3_kind == BSLC_DOP_WR_FULL && !s3_swap;
-  wire         s3_merge = s3_dop && s3_kind == BSLC_DOP_WR_MERGE && !s3_swap;
-  wire         s3_victim = s3_dop && s3_kind == BSLC_DOP_VICTIM_RD;
-  wire         s3_mload = s3_dop && s3_kind == BSLC_DOP_MSHR_LOAD;
-  wire         s3_around = s3_dop && s3_kind == BSLC_DOP_WR_AROUND;
-  wire         s3_rderr = s3_dop && s3_kind == BSLC_DOP_RD_ERR;
-  wire         s3_swap_rd = s3_dop && s3_kind == BSLC_DOP_SWAP_RD;
-  wire         s3_swap_merge = s3_dop && s3_swap && !s3_swap_rd;
-  wire [  1:0] s3_resp = s3_op_q[BSLC_DQ_RESP_LSB+:2];
-  wire         s3_fill_err = s3_fill && s3_resp[1];
-  wire         s3_single_any = |s3_single_q;
-  wire         s3_double_any = |s3_double_q;
-  wire [  5:0] s3_mshr = s3_op_q[BSLC_DQ_MSHR_LSB+:6];
-  wire [ 63:0] s3_mask = s3_new_q[575:512];
+  // STAGE 3
+  wire s3_swap_merge;
+  wire s3_swap_rd;
+  wire [511:0] s3_swap_data;
+  wire [63:0] s3_mask;
+  wire swap_merge_bad;
+  wire [1:0] rsp3_resp;
+  wire [511:0] rsp3_line;
+  wire [1:0] ack3_resp;
 
-  // MERGE UNDER THE BYTE MASK
-  reg  [511:0] s3_line;
-  reg  [  7:0] s3_word_full;
-  reg  [  7:0] s3_word_any;
-  always @(*) begin
-    for (i = 0; i < 64; i = i + 1) begin
-      s3_line[8*i+:8] = s3_mask[i] ? s3_new_q[8*i+:8] : s3_old_q[8*i+:8];
-    end
-    for (i = 0; i < 8; i = i + 1) begin
-      s3_word_full[i] = &s3_mask[8*i+:8];
-      s3_word_any[i]  = |s3_mask[8*i+:8];
-    end
-  end
-
-  wire s3_rmw_bad = |(s3_double_q & s3_word_any & ~s3_word_full);
-  wire [7:0] s3_poison = s3_merge ? (s3_double_q & ~s3_word_full) :
-                         (s3_rd || s3_victim) ? s3_double_q : 8'd0;
-
-  // ARRAY WRITE
-  assign we3 = live3 && (s3_full || s3_merge || s3_refill ||
-                         (s3_fill && s3_install_q && !s3_fill_err) ||
-                         ((s3_rd || s3_victim) && s3_single_any));
-
-  bslc_sdat_lenc u_lenc (
-      .line  (s3_line),
-      .poison(s3_poison),
-      .col0  (s3_col0),
-      .col1  (s3_col1)
+  bslc_sdat_retire #(
+      .PW_W(BSLC_PW_W)
+  ) u_retire (
+      .s3_valid      (s3_valid_q),
+      .s3_refetch    (s3_refetch_q),
+      .s3_install    (s3_install_q),
+      .s3_op         (s3_op_q),
+      .s3_old        (s3_old_q),
+      .s3_new        (s3_new_q),
+      .s3_single     (s3_single_q),
+      .s3_double     (s3_double_q),
+      .we            (we3),
+      .col0          (s3_col0),
+      .col1          (s3_col1),
+      .swap_merge_bad(swap_merge_bad),
+      .swap_merge    (s3_swap_merge),
+      .swap_source   (s3_swap_rd),
+      .swap_data     (s3_swap_data),
+      .mask          (s3_mask),
+      .victim_retire (sdat_victim_retire),
+      .dq_retire     (dq_retire),
+      .fill_retire   (fill_retire),
+      .wdb_free      (wdb_free),
+      .mload_valid   (mload_valid),
+      .ent_valid     (ent_valid),
+      .ent_errout    (ent_errout),
+      .ent_data      (ent_data),
+      .ent_mask      (ent_mask),
+      .drop_valid    (drop_valid),
+      .mshr_done     (sdat_mshr_done),
+      .mshr_done_resp(sdat_mshr_done_resp),
+      .rsp_push      (rsp3),
+      .rsp_resp      (rsp3_resp),
+      .rsp_line      (rsp3_line),
+      .ack_push      (ack3),
+      .ack_resp      (ack3_resp)
   );
+
+  wire [5:0] s3_mshr = s3_op_q[BSLC_DQ_MSHR_LSB+:6];
+
+  assign fill_retire_mshr   = s3_mshr;
+  assign wdb_free_slot      = s3_op_q[BSLC_DQ_WSLOT_LSB+:5];
+  assign mload_mshr         = s3_mshr;
+  assign mload_line         = s3_new_q;
+  assign ent_trk            = s3_op_q[BSLC_DQ_TRK_LSB+:6];
+  assign ent_tag            = s3_tag;
+  assign drop_trk           = ent_trk;
+  assign sdat_mshr_done_idx = s3_mshr;
 
   // STAGE 4 AND WRITE QUEUE
   // A destination write takes the port as a read does.
@@ -742,8 +746,6 @@ module bslc_sdat #(
   // SWAP BUFFER
   // Only the skewed build moves data, so the decoupled build has no swap
   // buffer and never sees a swap op or a destination write.
-  wire swap_merge_bad;
-
   generate
     if (BUILD == BSLC_BUILD_SKEWED) begin : g_swap
       bslc_sdat_swap #(
@@ -764,10 +766,10 @@ module bslc_sdat #(
           .head_open   (hd_dest_open),
           .head_idx    (hd_dest_idx),
           .head_merge  (head_merge),
-          .merge_valid (live3 && s3_swap_merge),
-          .source_valid(live3 && s3_swap_rd),
+          .merge_valid (s3_swap_merge),
+          .source_valid(s3_swap_rd),
           .upd_idx     (s3_swap_idx),
-          .upd_data    (s3_swap_rd ? s3_old_q : s3_new_q[511:0]),
+          .upd_data    (s3_swap_data),
           .upd_mask    (s3_mask),
           .upd_double  (s3_double_q),
           .merge_bad   (swap_merge_bad),
@@ -791,6 +793,7 @@ module bslc_sdat #(
       wire [SWAP_W-1:0] no_swap_idx = s3_swap_idx;
       wire [SWAPS-1:0] no_swap_busy = swap_busy;
       wire no_swap_head_merge = head_merge;
+      wire no_swap_update = &{1'b0, s3_swap_merge, s3_swap_rd, s3_swap_data, s3_mask};
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign hd_dest             = 1'b0;
@@ -806,56 +809,6 @@ module bslc_sdat #(
     end
   endgenerate
 
-  // RETIRE
-  // A victim read is counted once, at retire, since a squash can issue it twice.
-  assign sdat_victim_retire = live3 && s3_victim;
-  assign dq_retire = live3 && s3_dop;
-  assign fill_retire = live3 && s3_fill;
-  assign fill_retire_mshr = s3_mshr;
-  assign wdb_free = live3 && s3_op_q[BSLC_PW_WDB];
-  assign wdb_free_slot = s3_op_q[BSLC_DQ_WSLOT_LSB+:5];
-  assign mload_valid = live3 && s3_mload;
-  assign mload_mshr = s3_mshr;
-  assign mload_line = s3_new_q;
-
-  // WRITEBACK ENTRIES
-  assign ent_valid  = live3 && ((s3_victim && !s3_double_any) || s3_around ||
-                                (s3_fill_err && s3_op_q[BSLC_PW_MERGE]));
-  assign ent_errout = s3_fill;
-  assign ent_trk = s3_op_q[BSLC_DQ_TRK_LSB+:6];
-  assign ent_tag = s3_tag;
-  assign ent_data = s3_victim ? s3_old_q : s3_new_q[511:0];
-  assign ent_mask = s3_victim ? {64{1'b1}} : s3_mask;
-  assign drop_valid = live3 && s3_victim && s3_double_any;
-  assign drop_trk = ent_trk;
-
-  // FILL COMPLETION
-  assign sdat_mshr_done = live3 && s3_fill;
-  assign sdat_mshr_done_idx = s3_mshr;
-  assign sdat_mshr_done_resp = s3_fill_err ? s3_resp : BSLC_RESP_OKAY;
-
-  // READ RESPONSES AND WRITE ACKNOWLEDGES
-  // An op that runs again after a failed refetch carries memory's code, and
-  // any other op finding an uncorrectable word answers SLVERR.
-  wire [1:0] s3_uncorr_resp = s3_resp[1] ? s3_resp : BSLC_RESP_SLVERR;
-  reg  [1:0] rsp3_resp;
-  always @(*) begin
-    if (s3_rderr) rsp3_resp = s3_resp;
-    else if (s3_fill) rsp3_resp = s3_fill_err ? s3_resp : BSLC_RESP_OKAY;
-    else rsp3_resp = s3_double_any ? s3_uncorr_resp : BSLC_RESP_OKAY;
-  end
-
-  reg [1:0] ack3_resp;
-  always @(*) begin
-    if (s3_rderr) ack3_resp = s3_resp;
-    else if (s3_merge && s3_rmw_bad) ack3_resp = s3_uncorr_resp;
-    else if (s3_swap_merge && swap_merge_bad) ack3_resp = BSLC_RESP_SLVERR;
-    else ack3_resp = BSLC_RESP_OKAY;
-  end
-
-  assign rsp3 = live3 && s3_op_q[BSLC_PW_RSP];
-  assign ack3 = live3 && s3_op_q[BSLC_PW_ACK];
-
   bslc_sdat_rsp #(
       .DEPTH(BSLC_RSP_DEPTH),
       .CNT_W($clog2(BSLC_RSP_DEPTH + 1))
@@ -866,7 +819,7 @@ module bslc_sdat #(
       .rsp_port    (s3_op_q[BSLC_DQ_PORT_LSB+:2]),
       .rsp_token   (s3_op_q[BSLC_DQ_TOKEN_LSB+:7]),
       .rsp_resp    (rsp3_resp),
-      .rsp_line    (s3_fill ? s3_line : s3_old_q),
+      .rsp_line    (rsp3_line),
       .ack_push    (ack3),
       .ack_port    (s3_op_q[BSLC_DQ_PORT_LSB+:2]),
       .ack_token   (s3_op_q[BSLC_DQ_TOKEN_LSB+:7]),
@@ -897,8 +850,8 @@ module bslc_sdat #(
       .line(s3_line_addr)
   );
 
-  assign sdat_ev_ecc_valid      = s3_valid_q && (s3_single_any || s3_double_any);
-  assign sdat_ev_ecc_uncorr     = s3_double_any;
+  assign sdat_ev_ecc_valid      = s3_valid_q && (|s3_single_q || |s3_double_q);
+  assign sdat_ev_ecc_uncorr     = |s3_double_q;
   assign sdat_ev_ecc_array      = BSLC_ARR_DATA;
   assign sdat_ev_ecc_loc        = {1'b0, s3_beat_q, s3_loc};
   assign sdat_ev_ecc_line_valid = 1'b1;
