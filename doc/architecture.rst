@@ -208,8 +208,11 @@ shared round-robin among the slices. Pass-through beats go to their own
 buffer, so the port always takes a granted response in the cycle it
 arrives and never holds a slice off.
 Write acknowledgements need no arbitration, since a port takes up to four per
-cycle. Responses pass the crossbar combinationally, and acknowledgements
-arrive one cycle later. The internal paths are a line wide, which gives the
+cycle. Responses pass the crossbar combinationally and are registered at
+the port before they write the ROB and wake the read control, so the slice
+response FIFO and the arbiter never share a cycle with the read control.
+That register is one of the 24 cycles of an unloaded read hit.
+Acknowledgements arrive one cycle after the grant. The internal paths are a line wide, which gives the
 slice and the ROB twice the bandwidth of a 256-bit port.
 
 Downstream multiplexer
@@ -664,8 +667,9 @@ commit-order queue and issues them in order.
    * - ``DOP_RD_ERR``
      - Answer the requester with an error, without an array access.
    * - ``DOP_SWAP_WR``
-     - Merge the slot's data under its mask into the swap entry of a line
-       in motion, set the entry's written mask and acknowledge.
+     - Read-merge-write of the slot's data at the source location of a line
+       in motion, before its source read, with the dirty state of the
+       tracker. It runs and is acknowledged as ``DOP_WR_MERGE``.
    * - ``DOP_SWAP_RD``
      - Read the source location of a line in motion into its swap entry,
        filling only the bytes that no merge has written, and record the
@@ -732,7 +736,9 @@ per cycle. A fill whose data is complete goes ahead of the queue head.
   register, writes it into place and then runs the op again. Later ops on the
   line therefore keep their order, as the hold of the design review
   intended, and no op is sent back past S8. One refetch runs at a time per
-  slice. If the refetch fails, the op runs again without a second refetch.
+  slice. If the refetch fails, the op runs again without a second refetch
+  and carries the response code of the refetch (SLVERR or DECERR) in place
+  of the SLVERR a dirty line would give.
 * An uncorrectable error in a dirty line answers a read with SLVERR and is
   logged. When the line is written again, failing words that the write does
   not cover whole are encoded with the poison pattern given in Word layouts
@@ -866,16 +872,20 @@ trackers are free. The epoch parity then flips and the key port opens again.
 * A tracker locks its line from capture to its destination pass, its source
   location until then, and its destination location from then until release.
   A read that meets the line lock waits in the retry FIFO with the tracker as
-  its holder. A write that meets it merges into the swap entry under its byte
-  mask and is acknowledged there, and the source read later fills only the
-  bytes not written. The destination tag is dirty when the source was dirty
-  or a merge took place. After the destination pass the line is found at
+  its holder. A write that meets it is merged at the source location by a
+  read-merge-write with the tracker's dirty state, so it checks the source
+  data itself and is answered as a write to the line out of motion. A clean
+  line is refetched by that write, and in a dirty line its bytes aimed at a
+  word that stays uncorrectable are dropped with SLVERR. The source read
+  later takes the merged line. The destination tag is dirty when the source
+  was dirty or a merge took place. After the destination pass the line is found at
   its destination. A write that reaches the head of the data-op queue while
   the destination write is pending merges into the swap entry once the
   source read is done, and a read waits until the destination write lands.
 * Errors in motion. The source read corrects single-bit errors and logs
   them. A clean line with an uncorrectable error is refetched into the
-  unwritten bytes of its entry. In a dirty line the poison flags of the
+  unwritten bytes of its entry. A line that took a write before the source
+  read is dirty by then, and the write has already checked the source. In a dirty line the poison flags of the
   failing words travel in the entry and are recreated at the destination,
   unless a merge has overwritten the whole word.
 * Relocation passes count as neither hits nor misses. A move leaves the
