@@ -62,4 +62,5 @@ rtl/slice/bslc_slice.v
 rtl/xbar/bslc_xbar_parb.v
 rtl/xbar/bslc_xbar_sarb.v
 rtl/xbar/bslc_xbar.v
+rtl/top/bslc_fabric.v
 rtl/top/bslc_top.v
