@@ -80,6 +80,11 @@ Units
      - ``bslc_sctl_mnt``, ``bslc_sctl_decide_mnt``, ``bslc_regs_mnt``
      - Yes, skewed build.
 
+The top, ``bslc_top``, holds the reset synchronizer, the four slices, the key
+controller and the registers. The ports, the crossbar and the four downstream
+multiplexers sit one level down in ``bslc_fabric``, and stage 3 of the data
+pipeline is ``bslc_sdat_retire`` inside ``bslc_sdat``.
+
 The shared building blocks sit in ``rtl/common`` behind fixed interfaces: a
 show-ahead FIFO, the 1R1W and 1RW RAM wrappers, the SECDED encoder and
 decoder, the reset synchronizer and a round-robin arbiter. Shared widths and
