@@ -2066,8 +2066,10 @@ Downstream responses
        applied there and returns that code, and a write that touches only
        good words or covers the failing word completely returns OKAY. A
        relocation source read moves the failing word as a poisoned word.
-       The line stays clean, so the next access to it refetches it again.
-       ``IRQ_STATUS.ECC_UNCORR`` is set.
+       After a read or a move the line stays clean, so the next access to it
+       refetches it again. After a write the line is dirty, and a failing
+       word that the write did not cover completely stays poisoned, as in
+       any dirty line. ``IRQ_STATUS.ECC_UNCORR`` is set.
    * - Writeback of a dirty victim, of a line evicted by relocation, or of a
        clean-invalidate
      - The data is lost. The line enters the poisoned-line table and
