@@ -58,6 +58,7 @@ rtl/slice/data/bslc_sdat_rfetch.v
 rtl/slice/data/bslc_sdat_issue.v
 rtl/slice/data/bslc_sdat_check.v
 rtl/slice/data/bslc_sdat_rsp.v
+rtl/slice/data/bslc_sdat_retire.v
 rtl/slice/data/bslc_sdat_swap.v
 rtl/slice/data/bslc_sdat_wq.v
 rtl/slice/data/bslc_sdat.v
@@ -65,4 +66,5 @@ rtl/slice/bslc_slice.v
 rtl/xbar/bslc_xbar_parb.v
 rtl/xbar/bslc_xbar_sarb.v
 rtl/xbar/bslc_xbar.v
+rtl/top/bslc_fabric.v
 rtl/top/bslc_top.v
