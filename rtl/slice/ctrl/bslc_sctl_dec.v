@@ -1020,6 +1020,7 @@ module bslc_sctl_dec #(
       .lk_op_s7               (sctl_op_s7),
       .lk_rows_s7             (sctl_rows_s7),
       .lk_rows_s6             (sctl_rows_s6),
+      .lk_op_s6               (sctl_op_s6),
       .lk_epoch_s7            (sctl_epoch_s7),
       .lk_owner_s7            (sctl_owner_s7),
       .lk_rptr_s7             (sctl_rptr_s7),

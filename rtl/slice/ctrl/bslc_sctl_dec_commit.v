@@ -186,6 +186,7 @@ module bslc_sctl_dec_commit #(
   reg dc_ev_hit_q;
   reg dc_ev_miss_q;
   reg [BANKS-1:0] dc_op_we_q;
+  reg dc_we_commit_q;
   reg [BANKS-1:0] dc_err_q;
   reg [BANKS-1:0] dc_alt_q;
   reg dc_mshr_alloc_q;
@@ -224,6 +225,7 @@ module bslc_sctl_dec_commit #(
       dc_ev_hit_q       <= 1'b0;
       dc_ev_miss_q      <= 1'b0;
       dc_op_we_q        <= {BANKS{1'b0}};
+      dc_we_commit_q    <= 1'b0;
       dc_err_q          <= {BANKS{1'b0}};
       dc_alt_q          <= {BANKS{1'b0}};
       dc_mshr_alloc_q   <= 1'b0;
@@ -260,7 +262,8 @@ module bslc_sctl_dec_commit #(
           lk_act_retry_s7 ? SCTL_ACT_RETRY : SCTL_ACT_COMMIT;
       dc_ev_hit_q <= lk_valid_s7 && lk_commit && lk_ev_hit_s7;
       dc_ev_miss_q <= lk_valid_s7 && lk_commit && lk_ev_miss_s7;
-      dc_op_we_q <= (lk_valid_s7 && lk_commit) ? lk_op_we_s7 : {BANKS{1'b0}};
+      dc_op_we_q <= lk_valid_s7 ? lk_op_we_s7 : {BANKS{1'b0}};
+      dc_we_commit_q <= lk_valid_s7 && lk_commit;
       dc_err_q <= lk_valid_s7 ? lk_ecc_err : {BANKS{1'b0}};
       dc_alt_q <= lk_alt_vec_s7;
       dc_mshr_alloc_q <= lk_valid_s7 && lk_commit && lk_mshr_alloc_s7;
@@ -350,7 +353,10 @@ module bslc_sctl_dec_commit #(
   assign sctl_act_s8 = dc_drop ? SCTL_ACT_RETRY : dc_act_q;
   assign sctl_ev_hit_s8 = dc_keep && dc_ev_hit_q;
   assign sctl_ev_miss_s8 = dc_keep && dc_ev_miss_q;
-  assign sctl_tag_we_s8 = dc_drop ? dc_err_q : (dc_op_we_q | dc_err_q);
+  // The write enables and the commit are registered apart, so the decision
+  // chain does not end in the AND of the two.
+  wire dc_we_keep = dc_we_commit_q && !dc_drop;
+  assign sctl_tag_we_s8 = (dc_op_we_q & {BANKS{dc_we_keep}}) | dc_err_q;
   assign sctl_mshr_alloc_s8 = dc_keep && dc_mshr_alloc_q;
   assign sctl_pass_release_s8 = dc_keep && dc_pass_release_q;
   assign sctl_pass_again_s8 = (dc_replay_q && dc_pass_q) || (dc_keep && dc_pass_wait_q);

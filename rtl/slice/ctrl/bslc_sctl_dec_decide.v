@@ -14,6 +14,10 @@ module bslc_sctl_dec_decide #(
     input [      103:0] lk_op_s7,
     input [2*ROW_W-1:0] lk_rows_s7,
     input [2*ROW_W-1:0] lk_rows_s6,  // for the repair table
+    // Only the tracker number of the S6 op is read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [      103:0] lk_op_s6,
+    /* verilator lint_on UNUSEDSIGNAL */
     input [        1:0] lk_epoch_s7,
     input [   24*5-1:0] lk_owner_s7,
     input [       23:0] lk_rptr_s7,
@@ -199,6 +203,14 @@ module bslc_sctl_dec_decide #(
   wire lk_move = lk_reloc && !lk_op_s7[SCTL_OP_CAPTURE_BIT];
   wire [4:0] lk_trk = lk_ref[SCTL_DEC_TRK_W-1:0];
 
+  // The source bank of a move is decoded from the S6 op, so that the pools
+  // and write enables of a destination pass start from a register.
+  wire [4:0] lk_trk_s6 = lk_op_s6[SCTL_OP_REF_LSB+:SCTL_DEC_TRK_W];
+  reg [BANKS-1:0] lk_trk_vec;
+  always @(posedge clk) begin
+    lk_trk_vec <= {{(BANKS - 1) {1'b0}}, 1'b1} << lk_trk_s6;
+  end
+
   // TAG CHECK
   wire [BANKS-1:0] rp_retired_s7;
   wire [BANKS-1:0] rp_repaired_s7;
@@ -248,6 +260,7 @@ module bslc_sctl_dec_decide #(
       .stop_vec_s7     (stop_vec_s7),
       .dent_held_s7    (dent_held_s7),
       .retired_s7      (rp_retired_s7),
+      .trk_vec_s7      (lk_trk_vec),
       .over_cap_s7     (over_cap_s7),
       .prng_bits       (prng_bits),
       .lk_ent          (lk_ent),
@@ -447,6 +460,7 @@ module bslc_sctl_dec_decide #(
       .lk_capture             (lk_capture),
       .lk_move                (lk_move),
       .lk_trk                 (lk_trk),
+      .lk_trk_vec             (lk_trk_vec),
       .lk_epoch_s7            (lk_epoch_s7),
       .loss                   (loss),
       .lk_ent                 (lk_ent),

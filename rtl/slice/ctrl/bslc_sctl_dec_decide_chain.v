@@ -24,6 +24,7 @@ module bslc_sctl_dec_decide_chain #(
     input        lk_capture,
     input        lk_move,
     input [ 4:0] lk_trk,
+    input [23:0] lk_trk_vec,
     input [ 1:0] lk_epoch_s7,
     input        loss,
 
@@ -381,7 +382,7 @@ module bslc_sctl_dec_decide_chain #(
       // cleared in the same commit. No data moves.
       if (lk_vic_any) begin
         lk_move_ok  = 1'b1;
-        lk_op_we    = lk_vic_vec | ({{(BANKS - 1) {1'b0}}, 1'b1} << lk_trk);
+        lk_op_we    = lk_vic_vec | lk_trk_vec;
         lk_rp_we    = 1'b1;
         lk_rp_waddr = lk_trk_fptr;
         if (lk_pick_dirty) begin
@@ -611,7 +612,7 @@ module bslc_sctl_dec_decide_chain #(
           lk_ent[TE_W*b+BSLC_TE_FPTR_LSB+:FPTR_W];
       if (lk_evict) begin
         lk_bank_entry[TE_W*b+:TE_W] = lk_rp_double ? {lk_draw_fptr, lk_own_fields} : {TE_W{1'b0}};
-      end else if (lk_inval || (lk_move && (b[4:0] == lk_trk))) begin
+      end else if (lk_inval || (lk_move && lk_trk_vec[b])) begin
         lk_bank_entry[TE_W*b+:TE_W] = {TE_W{1'b0}};
       end else if (lk_pass) begin
         lk_bank_entry[TE_W*b+:TE_W] = mn_entry[TE_W*b+:TE_W];
@@ -632,7 +633,7 @@ module bslc_sctl_dec_decide_chain #(
   end
 
   // The source of a move is written at its captured row, off the read rows.
-  assign lk_alt_vec = lk_move ? ({{(BANKS - 1) {1'b0}}, 1'b1} << lk_trk) : {BANKS{1'b0}};
+  assign lk_alt_vec = lk_move ? lk_trk_vec : {BANKS{1'b0}};
 
   // RECORD FIELDS
   assign lk_q1_rec     = lk_q1 | lk_q_base;

@@ -16,6 +16,7 @@ module bslc_sctl_dec_lookup #(
     input [23:0] stop_vec_s7,
     input [23:0] dent_held_s7,
     input [23:0] retired_s7,
+    input [23:0] trk_vec_s7,  // source bank of a move, one-hot
     input        over_cap_s7,
     input [ 8:0] prng_bits,
 
@@ -85,7 +86,6 @@ module bslc_sctl_dec_lookup #(
   wire [2:0] lk_sub = lk_op_s7[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W];
   wire [3:0] lk_part = lk_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_PART_LSB+:BSLC_PART_W];
   wire [31:0] lk_tag = lk_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
-  wire [4:0] lk_trk = lk_op_s7[SCTL_OP_REF_LSB+:SCTL_DEC_TRK_W];
   wire lk_move = (lk_src == SCTL_SRC_RELOC) && !lk_op_s7[SCTL_OP_CAPTURE_BIT];
   wire lk_evict = (lk_src == SCTL_SRC_PASS) && (lk_sub == SCTL_PASS_EVICT);
   wire [FPTR_W-1:0] lk_dent = lk_op_s7[SCTL_OP_DENT_LSB+:SCTL_OP_DENT_W];
@@ -240,8 +240,7 @@ module bslc_sctl_dec_lookup #(
   // comes first, because a line placed in an old-key row is captured again.
   // Each pool is drawn on its own, and the late choice between them only
   // selects a drawn vector.
-  wire [BANKS-1:0] lk_move_bank = {{(BANKS - 1) {1'b0}}, 1'b1} << lk_trk;
-  wire [BANKS-1:0] lk_dest = lk_unlocked & ~lk_move_bank;
+  wire [BANKS-1:0] lk_dest = lk_unlocked & ~trk_vec_s7;
   wire [BANKS-1:0] lk_dest_inv = lk_dest & ~lk_valid_c;
   wire [BANKS-1:0] lk_dest_new = lk_dest_inv & lk_new_row;
 
