@@ -422,7 +422,19 @@ The tag pipeline takes one operation per cycle.
      - Decide and commit: tag writes, reverse-pointer writes, MSHR and
        tracker allocation, commit-order queue write, retry push. The
        victim read of a dirty victim is added to the queue write here, from
-       the victim's registered dirty bit.
+       the victim's registered dirty bit. The per-bank error flags and
+       syndromes arrive in registers, and the reported bank is chosen.
+   * - S9
+     - Tag error report to the log, and the repair-table update.
+
+A stuck bit brings a tag error back after its repair. Each slice keeps a
+repair table of four locations (bank and row), compared with the rows of
+the op at S6 and registered as two bank vectors for S7. An error read again
+at a repaired location retires it: the entry is invalidated as
+uncorrectable, and from then on the retired vector masks the location out
+of the compare, the pools and the error flags, as if it were an invalid
+locked entry. The rules and the log are given in the interface
+specification (Tag repair table).
 
 The metadata read-modify-write loop runs RAM, register, logic, register, RAM.
 The wide compare of S7 and the decision of S8 never share a cycle with a RAM
