@@ -160,7 +160,11 @@ Limits, errors and mode changes
      - Top-level ``ecc`` and unit ``sdat_dirty_double_s1``: double-bit
        error in a dirty victim, then reads (SLVERR). Top-level ``rekey_ecc``
        and unit ``sdat_swap_errors_s1``: single and double errors in clean
-       and dirty lines in motion. All exist.
+       and dirty lines in motion, including partial writes before the source
+       read into a failing word of a dirty line (SLVERR) and of a clean line
+       (refetch, OKAY). All exist. The top-level tests of the held B with a
+       backdoor error between capture and source read belong to the error
+       test set.
    * - LE-3
      - A clean line holds a latent double-bit error. Read R0 commits, then
        full-line write W1 commits. R0's data op finds the error and is sent
@@ -174,7 +178,8 @@ Limits, errors and mode changes
        which then run again from the data-op queue.
      - Top-level ``ecc`` and unit ``sdat_clean_double_s1``: double-bit
        error in a clean line, then a read, a full-line write and a partial
-       write to it. Both exist.
+       write to it, and failed refetches answering a read and a partial
+       write with DECERR. Both exist.
    * - LE-4
      - Decoupled build. Miss M draws data entry D, whose owner T is in row
        r. The relocation of row r captures T and moves it, M's owner
