@@ -162,9 +162,8 @@ Limits, errors and mode changes
        and unit ``sdat_swap_errors_s1``: single and double errors in clean
        and dirty lines in motion, including partial writes before the source
        read into a failing word of a dirty line (SLVERR) and of a clean line
-       (refetch, OKAY). All exist. The top-level tests of the held B with a
-       backdoor error between capture and source read belong to the error
-       test set.
+       (refetch, OKAY). All exist. No top-level test of this revision
+       injects an error between the capture and the source read.
    * - LE-3
      - A clean line holds a latent double-bit error. Read R0 commits, then
        full-line write W1 commits. R0's data op finds the error and is sent
