@@ -47,6 +47,12 @@ module bslc_ram_1r1w #(
 
   localparam ADDR_W = $clog2(DEPTH);
 
+  // Arrays deeper than WRITE_ROWS_MAX rows of macros take their write through
+  // a register stage, with one copy of the address and data for every
+  // WRITE_GROUP_ROWS rows and one enable register per row.
+  localparam WRITE_ROWS_MAX = 8;
+  localparam WRITE_GROUP_ROWS = 4;
+
   // MACRO TABLE
   // Kinds are fakeregfile_32x46, fakeregfile_64x64 and fakeregfile_128x64.
   // The cost is the footprint with a 2 um placement halo on every side, in
@@ -109,6 +115,7 @@ module bslc_ram_1r1w #(
   genvar r;
   genvar c;
   genvar b;
+  genvar g;
   generate
     if (WIDTH * DEPTH > 4096) begin : g_macro
 
@@ -121,22 +128,16 @@ module bslc_ram_1r1w #(
       localparam TILE_COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
       localparam BANK_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
       localparam WIDE_W = TILE_COLS * MACRO_WIDTH;
+      localparam WRITE_STAGE = TILE_ROWS > WRITE_ROWS_MAX;
+      localparam GROUP_ROWS = WRITE_STAGE ? WRITE_GROUP_ROWS : TILE_ROWS;
+      localparam WRITE_GROUPS = (TILE_ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
 
-      wire [      WIDE_W-1:0] tile_wdata;
       wire [MACRO_ADDR_W-1:0] tile_waddr;
       wire [MACRO_ADDR_W-1:0] tile_raddr;
       wire [      BANK_W-1:0] tile_wbank;
       wire [      BANK_W-1:0] tile_rbank;
       reg  [      BANK_W-1:0] tile_rbank_q;
       wire [      WIDE_W-1:0] tile_rdata   [0:(1<<BANK_W)-1];
-
-      for (b = 0; b < WIDE_W; b = b + 1) begin : g_pad
-        if (b < WIDTH) begin : g_data
-          assign tile_wdata[b] = wdata[b];
-        end else begin : g_zero
-          assign tile_wdata[b] = 1'b0;
-        end
-      end
 
       // ADDRESS SPLIT
       if (ADDR_W > MACRO_ADDR_W) begin : g_banked
@@ -162,21 +163,77 @@ module bslc_ram_1r1w #(
         end
       end
 
+      // WRITE STAGE
+      // Pad columns past WIDTH are written with zero. The stage registers load
+      // on every edge. They have no reset, because
+      // the row enables copy the caller's reset enable from the first edge on.
+      wire [WRITE_GROUPS*WIDE_W-1:0] group_wdata;
+      wire [WRITE_GROUPS*MACRO_ADDR_W-1:0] group_waddr;
+
+      for (g = 0; g < WRITE_GROUPS; g = g + 1) begin : g_write_group
+        if (WRITE_STAGE) begin : g_staged
+          // The copies are equal by design and must not be joined.
+          (* keep *) reg [WIDTH-1:0] group_wdata_q;
+          (* keep *) reg [MACRO_ADDR_W-1:0] group_waddr_q;
+
+          always @(posedge clk) begin
+            group_wdata_q <= wdata;
+            group_waddr_q <= tile_waddr;
+          end
+
+          for (b = 0; b < WIDE_W; b = b + 1) begin : g_pad
+            if (b < WIDTH) begin : g_data
+              assign group_wdata[g*WIDE_W+b] = group_wdata_q[b];
+            end else begin : g_zero
+              assign group_wdata[g*WIDE_W+b] = 1'b0;
+            end
+          end
+          assign group_waddr[g*MACRO_ADDR_W+:MACRO_ADDR_W] = group_waddr_q;
+        end else begin : g_direct
+          for (b = 0; b < WIDE_W; b = b + 1) begin : g_pad
+            if (b < WIDTH) begin : g_data
+              assign group_wdata[g*WIDE_W+b] = wdata[b];
+            end else begin : g_zero
+              assign group_wdata[g*WIDE_W+b] = 1'b0;
+            end
+          end
+          assign group_waddr[g*MACRO_ADDR_W+:MACRO_ADDR_W] = tile_waddr;
+        end
+      end
+
       // MACROS
       for (r = 0; r < TILE_ROWS; r = r + 1) begin : g_row
         localparam [31:0] ROW_WORD = r;
         wire tile_we = we && (tile_wbank == ROW_WORD[BANK_W-1:0]);
         wire tile_re = re && (tile_rbank == ROW_WORD[BANK_W-1:0]);
 
+        localparam GROUP = r / GROUP_ROWS;
+        wire row_we;
+
+        if (WRITE_STAGE) begin : g_staged
+          (* keep *) reg row_we_q;
+
+          always @(posedge clk) begin
+            row_we_q <= tile_we;
+          end
+
+          assign row_we = row_we_q;
+        end else begin : g_direct
+          assign row_we = tile_we;
+        end
+
         for (c = 0; c < TILE_COLS; c = c + 1) begin : g_col
+          wire [MACRO_WIDTH-1:0] macro_wdata = group_wdata[GROUP*WIDE_W+c*MACRO_WIDTH+:MACRO_WIDTH];
+          wire [MACRO_ADDR_W-1:0] macro_waddr = group_waddr[GROUP*MACRO_ADDR_W+:MACRO_ADDR_W];
+
           if (KIND == 0) begin : g_32x46
             fakeregfile_32x46 u_macro (
                 .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
                 .raddr_in (tile_raddr),
                 .ren_in   (tile_re),
-                .wdata_in (tile_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-                .waddr_in (tile_waddr),
-                .wen_in   (tile_we),
+                .wdata_in (macro_wdata),
+                .waddr_in (macro_waddr),
+                .wen_in   (row_we),
                 .wmask_in ({MACRO_WIDTH{1'b1}}),
                 .rclk     (clk),
                 .wclk     (clk)
@@ -186,9 +243,9 @@ module bslc_ram_1r1w #(
                 .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
                 .raddr_in (tile_raddr),
                 .ren_in   (tile_re),
-                .wdata_in (tile_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-                .waddr_in (tile_waddr),
-                .wen_in   (tile_we),
+                .wdata_in (macro_wdata),
+                .waddr_in (macro_waddr),
+                .wen_in   (row_we),
                 .wmask_in ({MACRO_WIDTH{1'b1}}),
                 .rclk     (clk),
                 .wclk     (clk)
@@ -198,9 +255,9 @@ module bslc_ram_1r1w #(
                 .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
                 .raddr_in (tile_raddr),
                 .ren_in   (tile_re),
-                .wdata_in (tile_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-                .waddr_in (tile_waddr),
-                .wen_in   (tile_we),
+                .wdata_in (macro_wdata),
+                .waddr_in (macro_waddr),
+                .wen_in   (row_we),
                 .wmask_in ({MACRO_WIDTH{1'b1}}),
                 .rclk     (clk),
                 .wclk     (clk)
@@ -219,7 +276,34 @@ module bslc_ram_1r1w #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [WIDE_W-1:0] tile_rdata_sel = tile_rdata[tile_rbank_q];
       /* verilator lint_on UNUSEDSIGNAL */
-      assign ram_array_rdata = tile_rdata_sel[WIDTH-1:0];
+
+      // WRITE FORWARDING
+      // A staged write reaches its macro one edge late, on the edge that
+      // samples a read issued in the cycle after the write. Such a read of the
+      // same address takes the staged data instead, so that the ports keep
+      // the timing of an unstaged write.
+      if (WRITE_STAGE) begin : g_forward
+        // The first group's registers hold the staged address and data.
+        reg ram_we_q;
+        reg [BANK_W-1:0] ram_wbank_q;
+        reg ram_fwd_hit_q;
+        reg [WIDTH-1:0] ram_fwd_data_q;
+        wire ram_fwd_hit = re && ram_we_q && (tile_rbank == ram_wbank_q) &&
+            (tile_raddr == group_waddr[MACRO_ADDR_W-1:0]);
+
+        always @(posedge clk) begin
+          ram_we_q    <= we;
+          ram_wbank_q <= tile_wbank;
+          if (re) begin
+            ram_fwd_hit_q  <= ram_fwd_hit;
+            ram_fwd_data_q <= group_wdata[WIDTH-1:0];
+          end
+        end
+
+        assign ram_array_rdata = ram_fwd_hit_q ? ram_fwd_data_q : tile_rdata_sel[WIDTH-1:0];
+      end else begin : g_unforwarded
+        assign ram_array_rdata = tile_rdata_sel[WIDTH-1:0];
+      end
 
     end else begin : g_flop
 

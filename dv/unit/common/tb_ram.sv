@@ -6,8 +6,8 @@ module tb_ram;
     forever #5 clk = ~clk;
   end
 
-  wire [13:0] done;
-  int         errors[14];
+  wire [15:0] done;
+  int         errors[16];
 
   tb_ram_1r1w_case #(
       .WIDTH(46),
@@ -133,6 +133,25 @@ module tb_ram;
       .clk   (clk),
       .done  (done[13]),
       .errors(errors[13])
+  );
+
+  // Sixteen and nine rows of macros, with the write stage of the macro build
+  tb_ram_1r1w_case #(
+      .WIDTH(22),
+      .DEPTH(2048)
+  ) u_two_port_2048x22 (
+      .clk   (clk),
+      .done  (done[14]),
+      .errors(errors[14])
+  );
+
+  tb_ram_1r1w_case #(
+      .WIDTH(70),
+      .DEPTH(1152)
+  ) u_two_port_1152x70 (
+      .clk   (clk),
+      .done  (done[15]),
+      .errors(errors[15])
   );
 
   // The macro build of the same test reports under its own name.
