@@ -47,3 +47,7 @@ SIM_RUN_ERROR   ?= ^(ERROR|FATAL):
 EQUIV_JOB_TEMPLATE ?= tools/equiv_job.yaml
 EQUIV_NETLIST_JOB_TEMPLATE ?= tools/equiv_netlist_job.yaml
 EQUIV_CMD ?= $(EQUIV_TOOL) --config
+
+# UNIT REFERENCE: the script adds --top, -o, --lib, --blackbox and the
+# elaborated design that synthesis writes with the units kept
+EQUIV_REF_CMD ?= $(SYNTH_TOOL) ref

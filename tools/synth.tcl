@@ -21,6 +21,7 @@ set file_list [setting FILE_LIST rtl/bslc_skewed.f]
 set sdc_file [setting SDC_FILE syn/constraints/bslc.sdc]
 set threads [setting THREADS 4]
 set equiv_dir [setting EQUIV_DIR ""]
+set keep_units [setting KEEP_UNITS ""]
 if {![info exists ::env(FLOW_HOME)]} {
   fail "FLOW_HOME is not set"
 }
@@ -76,6 +77,15 @@ foreach parameter $parameters {
 }
 read_rtl -top $top $sources
 
+# UNITS
+# Each unit of KEEP_UNITS stays a module with the ports of its text, built
+# where it stands, so that the equivalence check can take the design unit by
+# unit. The elaborated design with the same modules is the source of the unit
+# references.
+if {$keep_units ne ""} {
+  set_keep_hierarchy -in_place {*}$keep_units
+}
+
 # SETTINGS
 # Registers keep their polarity so that the equivalence check can pair them.
 set_thread_count $threads
@@ -86,6 +96,9 @@ read_sdc $sdc_file
 # The stages guide the equivalence checker and leave the netlist as it is.
 if {$equiv_dir ne ""} {
   file mkdir $equiv_dir
+  if {$keep_units ne ""} {
+    write_elaborated_rtl -keep_hier [file join $equiv_dir elaborated.v]
+  }
   synthesize -stages [file join $equiv_dir stages]
 } else {
   synthesize
