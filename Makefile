@@ -17,7 +17,7 @@ BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
 .PHONY: all lint test elab perf verilator idf-vectors idf-check regmap regmap-check clean synth \
-  synth-slice synth-decoupled synth-slice-decoupled pnr equiv equiv-synth equiv-route formal \
+  synth-slice synth-decoupled synth-slice-decoupled pnr pnr-decoupled equiv equiv-synth equiv-route formal \
   coverage coverage-report coverage-annotate
 
 all: lint test elab
@@ -124,7 +124,6 @@ SYNTH_DIR  = $(BUILD_DIR)/synth
 PNR_DIR    = $(BUILD_DIR)/pnr
 PNR_RESULT = asap7/bslc_slice_128k/base
 PNR_CORES ?= 4
-SLICE_EQUIV_DIR = $(SYNTH_DIR)/slice_128k/equiv
 
 synth: tools-check
 	mkdir -p $(SYNTH_DIR)
@@ -141,28 +140,48 @@ synth-decoupled: tools-check
 
 synth-slice: tools-check
 	mkdir -p $(SYNTH_DIR)
-	EQUIV_DIR=$(SLICE_EQUIV_DIR) $(SYNTH_CMD) bslc_slice $(SYNTH_DIR)/slice_128k \
+	EQUIV_DIR=$(SYNTH_DIR)/slice_128k/equiv KEEP_UNITS='$(EQUIV_UNITS_skewed)' \
+	  $(SYNTH_CMD) bslc_slice $(SYNTH_DIR)/slice_128k \
 	  BUILD=$(BUILD_PARAM_skewed) ROWS=128 \
 	  > $(SYNTH_DIR)/slice_128k.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/slice_128k.log; exit 1; }
 	@cat $(SYNTH_DIR)/slice_128k/results.txt
 
 synth-slice-decoupled: tools-check
 	mkdir -p $(SYNTH_DIR)
-	FILE_LIST=rtl/bslc_decoupled.f $(SYNTH_CMD) bslc_slice $(SYNTH_DIR)/slice_128k_decoupled \
+	FILE_LIST=rtl/bslc_decoupled.f EQUIV_DIR=$(SYNTH_DIR)/slice_128k_decoupled/equiv \
+	  KEEP_UNITS='$(EQUIV_UNITS_decoupled)' $(SYNTH_CMD) bslc_slice $(SYNTH_DIR)/slice_128k_decoupled \
 	  BUILD=$(BUILD_PARAM_decoupled) ROWS=128 \
 	  > $(SYNTH_DIR)/slice_128k_decoupled.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/slice_128k_decoupled.log; exit 1; }
 	@cat $(SYNTH_DIR)/slice_128k_decoupled/results.txt
 
+# One layout per build. Each target fails unless the router leaves no
+# violation and setup and hold slack are positive at both corners.
+PNR_DIR_skewed        = $(PNR_DIR)
+PNR_DIR_decoupled     = $(BUILD_DIR)/pnr_decoupled
+PNR_RESULT_skewed     = $(PNR_RESULT)
+PNR_RESULT_decoupled  = asap7/bslc_slice_128k_decoupled/base
+PNR_CONFIG_skewed     = syn/pnr/config.mk
+PNR_CONFIG_decoupled  = syn/pnr/config_decoupled.mk
+PNR_NETLIST_skewed    = $(SYNTH_DIR)/slice_128k/bslc_slice.v
+PNR_NETLIST_decoupled = $(SYNTH_DIR)/slice_128k_decoupled/bslc_slice.v
+
 pnr: synth-slice
+	$(MAKE) pnr-run-skewed
+
+pnr-decoupled: synth-slice-decoupled
+	$(MAKE) pnr-run-decoupled
+
+.PHONY: pnr-decoupled pnr-run-skewed pnr-run-decoupled
+pnr-run-skewed pnr-run-decoupled: pnr-run-%:
 	@test -n "$(FLOW_HOME)" && test -n "$(PNR_EXE)" || { echo "FLOW_HOME or the router is missing"; exit 1; }
-	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
-	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
-	  SLICE_NETLIST=$(abspath $(SYNTH_DIR)/slice_128k/bslc_slice.v) \
-	  WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
-	grep -q '"detailedroute__route__drc_errors": 0,' $(PNR_DIR)/logs/$(PNR_RESULT)/5_2_route.json
+	rm -rf $(PNR_DIR_$*) && mkdir -p $(PNR_DIR_$*)
+	$(MAKE) -C $(PNR_DIR_$*) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG_$*)) \
+	  SLICE_NETLIST=$(abspath $(PNR_NETLIST_$*)) \
+	  WORK_HOME=$(abspath $(PNR_DIR_$*)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+	grep -q '"detailedroute__route__drc_errors": 0,' $(PNR_DIR_$*)/logs/$(PNR_RESULT_$*)/5_2_route.json
 	awk '{ print } NF != 5 || $$2 != "setup" || $$4 != "hold" || $$3 !~ /^-?[0-9]+\.[0-9]+$$/ || \
 	  $$5 !~ /^-?[0-9]+\.[0-9]+$$/ || $$3 ~ /^-/ || $$5 ~ /^-/ { bad = 1 } END { exit (bad || NR != 2) }' \
-	  $(PNR_DIR)/reports/$(PNR_RESULT)/corner_slack.rpt
+	  $(PNR_DIR_$*)/reports/$(PNR_RESULT_$*)/corner_slack.rpt
 
 include syn/equiv/equiv.mk
 

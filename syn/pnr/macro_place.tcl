@@ -1,8 +1,19 @@
 # TAG BANK COLUMNS
 # The tag macros have all their pins on one edge. Packed at the minimum halo
 # they face each other across a channel too narrow for the pins, so they are
-# placed here in two staggered columns at the right edge with the pin edge
-# towards the core. The macro placer then places the rest around them.
+# placed here in staggered columns at the right edge with the pin edge towards
+# the core. The macro placer then places the rest around them.
+# EDGE_MACRO_PATTERNS names the macros that go into the columns (the tag banks
+# by default) and EDGE_MACRO_COLUMNS their number (2 by default).
+proc env_setting {name default} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  return $default
+}
+set edge_patterns [env_setting EDGE_MACRO_PATTERNS {*u_tag_ram*}]
+set column_count [env_setting EDGE_MACRO_COLUMNS 2]
+
 set block [ord::get_db_block]
 set tech [[ord::get_db] getTech]
 set core [$block getCoreArea]
@@ -13,8 +24,14 @@ set core_top [ord::dbu_to_microns [$core yMax]]
 
 set tag_entries {}
 foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isBlock] && [string match "*u_tag_ram*" [$inst getName]]} {
-    lappend tag_entries [list [$inst getName] $inst]
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  foreach pattern $edge_patterns {
+    if {[string match $pattern [$inst getName]]} {
+      lappend tag_entries [list [$inst getName] $inst]
+      break
+    }
   }
 }
 set tag_macros {}
@@ -59,24 +76,24 @@ set count [llength $tag_macros]
 if {$count > 0} {
   set column_gap 48.0
   set edge_gap 4.0
-  set rows [expr {($count + 1) / 2}]
+  set rows [expr {($count + $column_count - 1) / $column_count}]
   set master [[lindex $tag_macros 0] getMaster]
   set width [ord::dbu_to_microns [$master getWidth]]
   set height [ord::dbu_to_microns [$master getHeight]]
   set pitch [expr {($core_top - $core_bottom - $height) / $rows}]
 
   set column_x {}
-  foreach column {0 1} {
+  for {set column 0} {$column < $column_count} {incr column} {
     set x [expr {$core_right - $edge_gap - $width - $column * ($column_gap + $width)}]
     lappend column_x [pin_edge_x $x $core_left]
   }
 
   set index 0
   foreach inst $tag_macros {
-    set column [expr {$index % 2}]
-    set row [expr {$index / 2}]
+    set column [expr {$index % $column_count}]
+    set row [expr {$index / $column_count}]
     set x [lindex $column_x $column]
-    set y [expr {$core_bottom + $row * $pitch + $column * $pitch / 2.0}]
+    set y [expr {$core_bottom + $row * $pitch + ($column % 2) * $pitch / 2.0}]
     place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
     $inst setPlacementStatus FIRM
     block_pin_strip $block $tech $inst
