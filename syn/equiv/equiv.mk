@@ -15,11 +15,12 @@ EQUIV_ONLY    ?=
 # UNITS
 # A unit holds no other unit, so bslc_sdat_pa and bslc_sdat_lenc, which sit
 # both in the data unit's top and inside its units, stay in their parents.
+# The swap engines exist in the skewed build only.
 EQUIV_UNITS_DATA = bslc_sdat_wdb bslc_sdat_wbuf bslc_sdat_dopq bslc_sdat_fill bslc_sdat_rfetch \
-  bslc_sdat_issue bslc_sdat_check bslc_sdat_wq bslc_sdat_swap bslc_sdat_rsp
+  bslc_sdat_issue bslc_sdat_check bslc_sdat_wq bslc_sdat_rsp
 EQUIV_UNITS_skewed = bslc_sctl_issue bslc_sctl_pipe bslc_sctl_mshr bslc_sctl_wbt bslc_sctl_retry \
   bslc_sctl_poison bslc_sctl_prng bslc_sctl_reloc bslc_sctl_decide bslc_sctl_mnt bslc_sctl_dopq \
-  bslc_sctl_occ $(EQUIV_UNITS_DATA)
+  bslc_sctl_occ bslc_sdat_swap $(EQUIV_UNITS_DATA)
 EQUIV_UNITS_decoupled = bslc_sctl_issue bslc_sctl_pipe bslc_sctl_rptr bslc_sctl_mshr bslc_sctl_wbt \
   bslc_sctl_dlock bslc_sctl_draw bslc_sctl_retry bslc_sctl_poison bslc_sctl_prng bslc_sctl_dec_reloc \
   bslc_sctl_dec_decide bslc_sctl_mnt bslc_sctl_dopq bslc_sctl_occ $(EQUIV_UNITS_DATA)
