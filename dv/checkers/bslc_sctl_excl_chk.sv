@@ -15,8 +15,14 @@ module bslc_sctl_excl_chk #(
     input logic [     31:0] trk_tag      [   16],
     input logic [      3:0] trk_dst_bank [   16],
     input logic [ROW_W-1:0] trk_dst_row  [   16],
-    input logic [ROW_W-1:0] cap_row
+    input logic [ROW_W-1:0] cap_row,
+    input logic             q1_valid,
+    input logic [    101:0] q1,
+    input logic             q2_valid,
+    input logic [    101:0] q2
 );
+
+  `include "bslc_sctl_defs.vh"
 
   // LOCATIONS HELD BY EACH TRACKER
   // A tracker holds its source (its own bank at the captured row) from the
@@ -77,6 +83,34 @@ module bslc_sctl_excl_chk #(
     end
   end
 
+  // DATA OPS AT MSHR LOCATIONS
+  // No hit and no victim read is committed at a location that an installing
+  // MSHR holds. The allocating miss's own victim read commits before its MSHR
+  // is valid, so it is not compared with itself.
+  function automatic logic at_mshr_loc(input logic [101:0] q);
+    logic [     3:0] kind;
+    logic [    13:0] loc;
+    logic            hit;
+    kind = q[SCTL_Q_KIND_LSB+:SCTL_Q_KIND_W];
+    loc  = q[SCTL_Q_LOC_LSB+:14];
+    at_mshr_loc = 1'b0;
+    if (q[SCTL_Q_DOP_BIT] && (kind == SCTL_DOP_RD_HIT || kind == SCTL_DOP_WR_FULL ||
+                              kind == SCTL_DOP_WR_MERGE || kind == SCTL_DOP_VICTIM_RD ||
+                              kind == SCTL_DOP_MSHR_LOAD)) begin
+      for (int m = 0; m < MSHRS; m++) begin
+        hit = mshr_valid[m] && mshr_install[m] && loc[ROW_W+:4] == mshr_way[m] &&
+            loc[ROW_W-1:0] == mshr_row[m];
+        if (hit) at_mshr_loc = 1'b1;
+      end
+    end
+  endfunction
+
+  wire op_at_mshr_loc = (q1_valid && at_mshr_loc(q1)) || (q2_valid && at_mshr_loc(q2));
+
+  a_excl_op_mshr_loc :
+  assert property (@(posedge clk) disable iff (!rst_n) !op_at_mshr_loc)
+  else $error("%m: a data op commits at a location that an MSHR holds");
+
   a_excl_mshr_line :
   assert property (@(posedge clk) disable iff (!rst_n) !mshr_line_twice)
   else $error("%m: two MSHRs lock one line");
@@ -119,7 +153,11 @@ bind bslc_sctl bslc_sctl_excl_chk #(
     .trk_tag      (u_reloc.trk_tag_q),
     .trk_dst_bank (u_reloc.trk_dst_bank_q),
     .trk_dst_row  (u_reloc.trk_dst_row_q),
-    .cap_row      (u_reloc.reloc_cap_row_q)
+    .cap_row      (u_reloc.reloc_cap_row_q),
+    .q1_valid     (u_dopq.dopq_push_first),
+    .q1           (u_dopq.dopq_first),
+    .q2_valid     (u_dopq.dopq_push_second),
+    .q2           (u_dopq.dopq_second)
 );
 
 bind bslc_sctl bslc_sctl_resid_chk #(
