@@ -16,6 +16,7 @@ const
   CAPTURE_RAW: true;     -- the row-read pass is a RAW writer of its row in every bank
   S4_NEW_POINTER: true;  -- the S4 row select sees the P that this cycle's S8 writes
   S8_BYPASS: false;      -- S6 and S7 also compare against the S8 allocation of the cycle
+  REGISTERED_HEAD: true; -- S0 replays a head picked a cycle ahead from registered ready bits
 
 type
   bank_t: 0..BANKS-1;
@@ -96,6 +97,7 @@ type
     holder: holder_t;
     in_flight: boolean;
     awake: boolean;      -- edge readiness only
+    ready: boolean;      -- registered ready bit, with REGISTERED_HEAD
   end;
 
   reloc_state_t: enum { R_RUN, R_DONE };
@@ -110,6 +112,8 @@ var
   rtrk: array [rtrk_t] of rtrk_entry_t;
   retry: array [retry_index_t] of retry_entry_t;
   retry_count: retry_count_t;
+  head_valid: boolean;                     -- registered replay head
+  head: retry_index_t;
   s4: op_t;
   s5: op_t;
   s6: op_t;
@@ -181,6 +185,16 @@ begin
   return exists j: retry_index_t do j < i & j < retry_count & retry[j].line = l endexists;
 end;
 
+-- An older entry of the line that waits and is not in flight. A younger
+-- entry behind one in flight may replay, and S8 squashes it while the older
+-- one is still there.
+function older_waiting(i: retry_count_t; l: line_t): boolean;
+begin
+  return exists j: retry_index_t do
+    j < i & j < retry_count & retry[j].line = l & !retry[j].in_flight
+  endexists;
+end;
+
 function holds(h: holder_t; l: line_t; position: retry_count_t): boolean;
 begin
   switch h.kind
@@ -192,14 +206,27 @@ begin
   case H_RTRK:
     if h.on_line then return rtrk_holds_line(h.index, l); endif;
     return rtrk_holds_row(h.index, h.bank, h.row);
-  case H_OLDER: return older_same_line(position, l);
+  case H_OLDER:
+    if REGISTERED_HEAD then return older_waiting(position, l); endif;
+    return older_same_line(position, l);
   case H_ROW: return reloc = R_RUN & pointer <= h.row;
   endswitch;
+end;
+
+-- The holder test that the ready bit registers, on the current state.
+function holder_free(i: retry_index_t): boolean;
+begin
+  if retry[i].in_flight then return false; endif;
+  if LEVEL_READY | retry[i].holder.kind = H_OLDER | retry[i].holder.kind = H_ROW then
+    return !holds(retry[i].holder, retry[i].line, i);
+  endif;
+  return retry[i].ready | retry[i].awake;
 end;
 
 function entry_ready(i: retry_index_t): boolean;
 begin
   if retry[i].in_flight then return false; endif;
+  if REGISTERED_HEAD then return retry[i].ready; endif;
   if LEVEL_READY | retry[i].holder.kind = H_OLDER | retry[i].holder.kind = H_ROW then
     return !holds(retry[i].holder, retry[i].line, i);
   endif;
@@ -328,7 +355,9 @@ begin
   endfor;
   retry_count := retry_count - 1;
   undefine retry[retry_count];
-  -- replays in flight keep pointing at their own entry
+  -- the head and the replays in flight keep pointing at their own entry
+  assert !(head_valid & head = i) "the replay head leaves the retry structure";
+  if head_valid & head > i then head := head - 1; endif;
   if s4.valid & s4.replay & s4.entry > i then s4.entry := s4.entry - 1; endif;
   if s5.valid & s5.replay & s5.entry > i then s5.entry := s5.entry - 1; endif;
   if s6.valid & s6.replay & s6.entry > i then s6.entry := s6.entry - 1; endif;
@@ -351,6 +380,8 @@ begin
   for t: rtrk_t do undefine rtrk[t]; rtrk[t].state := T_FREE; endfor;
   undefine retry;
   retry_count := 0;
+  head_valid := false;
+  undefine head;
   s4 := bubble();
   s5 := bubble();
   s6 := bubble();
@@ -377,7 +408,11 @@ rule "cycle"
      !(exists m: mshr_t do mshr[m].valid & mshr[m].row = pointer endexists))) &
   !(inject = I_DEST_0 & rtrk[0].state != T_CAPTURED) &
   !(inject = I_DEST_1 & rtrk[1].state != T_CAPTURED) &
-  !(inject = I_REPLAY & !(exists i: retry_index_t do i < retry_count & entry_ready(i) endexists))
+  !(inject = I_REPLAY & !REGISTERED_HEAD &
+    !(exists i: retry_index_t do i < retry_count & entry_ready(i) endexists)) &
+  !(inject = I_REPLAY & REGISTERED_HEAD &
+    !(head_valid & !retry[head].in_flight &
+      !(retry[head].holder.kind = H_OLDER & holds(retry[head].holder, retry[head].line, head))))
 ==>
 var
   n6: op_t; n7: op_t; n8: op_t; o: op_t; incoming: op_t;
@@ -386,8 +421,30 @@ var
   fm: mshr_t; ft0: boolean; ft1: boolean; stall: boolean;
   position: retry_count_t; written: array [bank_t] of boolean; victim_ok: array [bank_t] of boolean;
   pick: retry_index_t; mover: rtrk_t; fail: holder_t; commit_ok: boolean;
-  cycle_pointer: pointer_t;
+  cycle_pointer: pointer_t; pushed: array [retry_index_t] of boolean;
+  next_valid: boolean; next_head: retry_index_t; removed: boolean; removed_entry: retry_index_t;
+  ready_next: array [retry_index_t] of boolean;
 begin
+  for i: retry_index_t do pushed[i] := false; endfor;
+  removed := false;
+
+  -- REPLAY HEAD AND READY BITS FOR THE NEXT CYCLE
+  -- Both come from this cycle's state. The head is the oldest entry whose
+  -- ready bit is set and that is not in flight, leaving out the head that S0
+  -- takes now, and each ready bit takes the holder test of this cycle. A
+  -- replay that fails at S8 in this cycle is not seen, so its line's younger
+  -- entry can become the head and is then held back at S0.
+  next_valid := false;
+  for i: retry_index_t do ready_next[i] := false; endfor;
+  if REGISTERED_HEAD then
+    for i: retry_index_t do
+      if !next_valid & i < retry_count & !retry[i].in_flight & entry_ready(i) &
+         !(inject = I_REPLAY & head_valid & head = i) then
+        next_head := i; next_valid := true;
+      endif;
+      if i < retry_count then ready_next[i] := holder_free(i); endif;
+    endfor;
+  endif;
   fresh_mshr := false; fresh_wbt := false; fresh_rtrk := false; fresh_retry := false;
   fm := 0; ft0 := false; ft1 := false;
   for b: bank_t do written[b] := false; endfor;
@@ -559,13 +616,18 @@ begin
         if o.kind != OP_DEST then
           assert !older_same_line(position, o.line) "two ops on one line commit out of arrival order";
         endif;
-        if o.replay then remove_retry(o.entry); endif;
+        if o.replay then
+          remove_retry(o.entry);
+          removed := true;
+          removed_entry := o.entry;
+        endif;
       elsif o.kind = OP_DEST then
         rtrk[o.tracker].state := T_CAPTURED;
       elsif o.replay then
         retry[o.entry].holder := fail;
         retry[o.entry].in_flight := false;
         retry[o.entry].awake := false;
+        pushed[o.entry] := true;
       else
         if retry_count = RETRY_DEPTH then
           overbooked := true;
@@ -575,6 +637,8 @@ begin
           retry[retry_count].holder := fail;
           retry[retry_count].in_flight := false;
           retry[retry_count].awake := false;
+          retry[retry_count].ready := false;
+          pushed[retry_count] := true;
           retry_count := retry_count + 1;
           fresh_retry := true;
         endif;
@@ -622,6 +686,10 @@ begin
       incoming.replay := false;
     case I_REPLAY:
       found := false;
+      if REGISTERED_HEAD then
+        pick := head;
+        found := true;
+      endif;
       for i: retry_index_t do
         if !found & i < retry_count & entry_ready(i) then pick := i; found := true; endif;
       endfor;
@@ -655,6 +723,28 @@ begin
       endif;
     endif;
     s4 := incoming;
+  endif;
+
+  -- The registered head and ready bits follow the entries that S8 removed.
+  -- An entry pushed in this cycle was not valid or was in flight at the test.
+  if REGISTERED_HEAD then
+    if removed then
+      if next_valid then
+        assert next_head != removed_entry "the replay head leaves the retry structure";
+        if next_head > removed_entry then next_head := next_head - 1; endif;
+      endif;
+      for i: retry_index_t do
+        if i >= removed_entry & i + 1 < RETRY_DEPTH then ready_next[i] := ready_next[i + 1]; endif;
+      endfor;
+    endif;
+    head_valid := next_valid;
+    if next_valid then head := next_head; else undefine head; endif;
+    for i: retry_index_t do
+      if i < retry_count then
+        retry[i].ready := ready_next[i] & !pushed[i];
+        retry[i].awake := false;
+      endif;
+    endfor;
   endif;
 end;
 endruleset;
@@ -793,6 +883,10 @@ cover "hit at a destination before its release"
 
 cover "demand miss waits for the stopped row"
   exists i: retry_index_t do i < retry_count & retry[i].holder.kind = H_ROW endexists;
+
+cover "replay head held back behind a failed older replay of its line"
+  REGISTERED_HEAD & head_valid & retry[head].holder.kind = H_OLDER &
+  holds(retry[head].holder, retry[head].line, head);
 
 cover "both trackers captured"
   rtrk[0].state != T_FREE & rtrk[1].state != T_FREE;
