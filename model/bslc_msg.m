@@ -1232,6 +1232,14 @@ invariant "no dirty data lost"
      endforall)
   endforall;
 
+-- Every request has completed and the transition has ended.
+rule "drained"
+  (forall p: port_t do port[p].count = 0 endforall) & retry_count = 0 & inq_count = 0 &
+  reloc = R_DONE
+==>
+begin
+end;
+
 -- From every state, a state is reachable in which every request has
 -- completed and the transition has ended.
 liveness "every request completes and the transition ends"

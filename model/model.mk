@@ -5,11 +5,11 @@ MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_LIMIT  ?= 300
 RUMUR        ?= rumur
 
-MODEL_NAMES := bslc_msg bslc_pipe
+MODEL_NAMES := bslc_msg bslc_pipe bslc_dec
 
-# Both models bound their requests, so a drained run ends in a state with no
-# enabled rule. Deadlock is checked by the liveness property instead.
-MODEL_RUMUR_FLAGS := --deadlock-detection off --pack-state off
+# A state in which no rule is enabled is a deadlock. Every model bounds its
+# requests, so each has a rule that is enabled only once it has drained.
+MODEL_RUMUR_FLAGS := --deadlock-detection stuck --pack-state off
 
 .PHONY: model $(addprefix model-,$(MODEL_NAMES))
 
