@@ -88,11 +88,11 @@ module bslc_sctl_excl_chk #(
   // MSHR holds. The allocating miss's own victim read commits before its MSHR
   // is valid, so it is not compared with itself.
   function automatic logic at_mshr_loc(input logic [101:0] q);
-    logic [     3:0] kind;
-    logic [    13:0] loc;
-    logic            hit;
+    logic [ 3:0] kind;
+    logic [13:0] loc;
+    logic        hit;
     kind = q[SCTL_Q_KIND_LSB+:SCTL_Q_KIND_W];
-    loc  = q[SCTL_Q_LOC_LSB+:14];
+    loc = q[SCTL_Q_LOC_LSB+:14];
     at_mshr_loc = 1'b0;
     if (q[SCTL_Q_DOP_BIT] && (kind == SCTL_DOP_RD_HIT || kind == SCTL_DOP_WR_FULL ||
                               kind == SCTL_DOP_WR_MERGE || kind == SCTL_DOP_VICTIM_RD ||
