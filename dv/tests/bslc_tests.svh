@@ -1736,6 +1736,7 @@ endtask
 `include "bslc_bound.svh"
 `include "bslc_tests_dec.svh"
 `include "bslc_tests_retry.svh"
+`include "bslc_tests_err.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1775,6 +1776,7 @@ task automatic run_test(string name);
       if (!found) run_test_dec(name, found);
       if (!found) run_test_mnt(name, found);
       if (!found) run_test_retry(name, found);
+      if (!found) run_test_err(name, found);
       if (!found) begin
         fail($sformatf("unknown test %s", name));
         $display("TEST FAILED %s", name);
