@@ -17,22 +17,6 @@ function automatic int err_dn_reads(la_t la, bit [7:0] id, int start);
   return n;
 endfunction
 
-// wait for a set of transactions without waiting for memory to go idle
-task automatic err_wait_done(int serials[$], int limit, string what);
-  int start;
-  bit all;
-  start = int'(cycle);
-  do begin
-    @(posedge clk);
-    all = 1;
-    foreach (serials[i]) if (!txn[serials[i]].done) all = 0;
-    if (int'(cycle) - start > limit) begin
-      fail($sformatf("%s: requests not complete after %0d cycles", what, limit));
-      return;
-    end
-  end while (!all);
-endtask
-
 // STUCK TAG BITS
 // A stuck cell is modelled in the tag RAM model: at every falling edge the
 // stuck bits of one word are forced to their value, so that every read sees
@@ -449,13 +433,14 @@ task automatic err_merge(string name, bit dirty);
   if (early == 0) fail($sformatf("%s: the case did not take place", name));
 
   // A write that merges at the source reads the word itself. In a dirty line
-  // the word stays poisoned there and the source read finds it again. In a
-  // clean line the write's refetch leaves the source read nothing to find.
+  // the word stays poisoned there, and the source read and every later move
+  // of the line find it again. In a clean line the write's refetch leaves
+  // the source read nothing to find.
   ecc_read(e);
   apb_rd(REG_IRQ_STATUS, irqs);
-  if (e.corr != 0 || e.uncorr < 32'(flipped) || e.uncorr > 32'((dirty ? 2 : 1) * flipped))
-    fail($sformatf("%s: %s, expected no correctable and %0d to %0d uncorrectable errors", name,
-                   ecc_str(e), flipped, (dirty ? 2 : 1) * flipped));
+  if (e.corr != 0 || e.uncorr < 32'(flipped) || (!dirty && e.uncorr != 32'(flipped)))
+    fail($sformatf("%s: %s, expected no correctable and %0d%s uncorrectable errors", name,
+                   ecc_str(e), flipped, dirty ? " or more" : ""));
   if (!e.info[0] || !e.info[1] || e.info[3:2] != 2'd1 || e.info[5:4] != 2'(s) || !e.info[6])
     fail($sformatf("%s: capture %s, expected an uncorrectable data error of slice %0d", name,
                    ecc_str(e), s));
@@ -487,8 +472,9 @@ endtask
 // A clean line with an uncorrectable word is refetched, and memory answers
 // the refetch with an error. A read and then a partial write into the failing
 // word are the requesters. Each finds the word once before the refetch and
-// once when it completes as for a dirty line, so two errors are counted. The
-// line stays clean, and the next access refetches it again.
+// once when it completes as for a dirty line, so two errors are counted.
+// After the read the line stays clean and the next access refetches it, and
+// after the write it is dirty with the word poisoned.
 task automatic err_refetch(string name, bit [1:0] code);
   la_t x;
   la_t y;
@@ -570,15 +556,28 @@ task automatic err_refetch(string name, bit [1:0] code);
   if (!irqs[IRQ_ECC_UNCORR])
     fail($sformatf("%s write: IRQ_STATUS %08x lacks ECC_UNCORR", name, irqs));
 
-  // the bytes of the failed write were not applied
-  sr = rd(3, 8'h34, pa_of(y), 1);
-  expect_resp(sr, OKAY);
+  // The write left the line dirty with the word still poisoned, so a read
+  // fails without a refetch until a full-line write replaces the word. The
+  // other words of the beat still hold memory's data.
+  log_start = dn_log.size();
+  expect_resp(rd(3, 8'h34, pa_of(y), 1), SLVERR);
   wait_idle();
-  if (txn[sr].done && rdata[sr].size() == 2)
-    for (int k = 10; k < 14; k++)
-      if (rdata[sr][0][8*k+:8] != mem_line(y)[8*k+:8])
-        fail($sformatf("%s: byte %0d of line %09x reads %02x after the failed write, memory holds %02x",
-                       name, k, y, rdata[sr][0][8*k+:8], mem_line(y)[8*k+:8]));
+  if (err_dn_reads(y, MID_REFETCH, log_start) != 0)
+    fail($sformatf("%s: line %09x refetched after the failed write had made it dirty", name, y));
+  snapshot();
+  w = find_line(y);
+  if (!w.found || !w.dirty)
+    fail($sformatf("%s: line %09x found %0d dirty %0d after the failed write", name, y, w.found,
+                   w.dirty));
+  else
+    for (int k = 0; k < BEAT_BYTES; k++)
+      if (k / 8 != 1 && col_img[s][0][w.dent][8*k+:8] != mem_line(y)[8*k+:8])
+        fail($sformatf("%s: byte %0d of line %09x holds %02x after the failed write, memory %02x",
+                       name, k, y, col_img[s][0][w.dent][8*k+:8], mem_line(y)[8*k+:8]));
+  expect_resp(wr(0, 8'h35, pa_of(y), 1), OKAY);
+  wait_idle();
+  expect_resp(rd(1, 8'h36, pa_of(y), 1), OKAY);
+  wait_idle();
   finish_test(name);
 endtask
 
@@ -652,8 +651,8 @@ task automatic err_owner_log(string what, int s, int bank, int row, int min_corr
   if (loss != 0) fail($sformatf("%s: LOSS %08x after an owner-record error", what, loss));
 endtask
 
-// A record of a resident line names another partition, and then a record
-// of an invalid location claims a line. The counters must stay equal to the
+// The record of an invalid location claims a line, and then the record of a
+// resident line names another partition. The counters must stay equal to the
 // lines they count, which the walk at the end checks as well.
 task automatic err_owner(string name);
 `ifndef BSLC_TB_OWNER_RECORD
@@ -675,10 +674,13 @@ task automatic err_owner(string name);
   apb_wr(REG_IRQ_ENABLE, IRQ_ALL);
   s = ERR_SLICE;
 
-  // a dirty line of partition 5 beside a few others
+  // a dirty line of partition 5, and lines of every partition in the other
+  // slices, which the evictions below leave alone
   x = rand_la(s);
   expect_resp(wr(0, 8'h40, pa_of(x), 1, 5, INCR, CACHE_WBACK, 4'd5), OKAY);
-  for (int i = 0; i < 16; i++) void'(wr(i % PORTS, 8'h41, pa_of(rand_la()), 1, 5, INCR, CACHE_WBACK, 4'(i)));
+  for (int i = 0; i < 16; i++)
+    void'(wr(i % PORTS, 8'h41, pa_of(rand_la((s + 1 + i % 3) % SLICES)), 1, 5, INCR, CACHE_WBACK,
+             4'(i)));
   wait_idle();
   locate(x, w);
   err_owner_flip(s, w.bank, w.row, 6'b0, word);
@@ -687,7 +689,41 @@ task automatic err_owner(string name);
                    err_owner_word(1, 5)));
   foreach (occ[p]) err_occ(p, occ[p]);
 
+  // an invalid location whose record claims a line of partition 0, then a
+  // read miss of partition 7 that meets it
+  snapshot();
+  b2 = -1;
+  for (int b = 0; b < loop_banks && b2 < 0; b++)
+    for (int r = 0; r < loop_rows && b2 < 0; r++)
+      if (!tag_img[s][b][r][TE_VALID_BIT]) begin
+        b2 = b;
+        r2 = r;
+      end
+  if (b2 < 0) begin
+    fail($sformatf("%s: no invalid location in slice %0d", name, s));
+    finish_test(name);
+  end
+  clear_ecc_log();
+  err_owner_flip(s, b2, r2, ERR_OWNER_VALID, word);
+  if (word != err_owner_word(0, 0))
+    fail($sformatf("%s: owner record of invalid bank %0d row %0d reads %06b", name, b2, r2, word));
+  err_row_lines(s, b2, r2, 1, hot);
+  expect_resp(rd(2, 8'h43, pa_of(hot[0]), 1, 5, INCR, CACHE_WBACK, 4'd7), OKAY);
+  wait_idle();
+  err_owner_log({name, " invalid location"}, s, b2, r2, 1, 1);
+  err_owner_flip(s, b2, r2, 6'b0, after);
+  snapshot();
+  if (!tag_img[s][b2][r2][TE_VALID_BIT] && after != err_owner_word(0, 0))
+    fail($sformatf("%s: owner record of invalid bank %0d row %0d reads %06b after the read", name,
+                   b2, r2, after));
+  err_occ(0, now);
+  if (now != occ[0]) fail($sformatf("%s: PART_OCC[0] %0d, %0d before the flip", name, now, occ[0]));
+  err_occ(7, now);
+  if (now != occ[7] + 1)
+    fail($sformatf("%s: PART_OCC[7] %0d after one fill, %0d before", name, now, occ[7]));
+
   // the partition bit flipped, so the record names partition 4 with bad parity
+  foreach (occ[p]) err_occ(p, occ[p]);
   clear_ecc_log();
   err_owner_flip(s, w.bank, w.row, ERR_OWNER_PART0, word);
   expect_resp(rd(1, 8'h42, pa_of(x), 1), OKAY);
@@ -711,39 +747,6 @@ task automatic err_owner(string name);
   err_occ(4, now);
   if (now != occ[4]) fail($sformatf("%s: PART_OCC[4] %0d after the eviction, expected %0d", name, now, occ[4]));
 
-  // an invalid location whose record claims a line of partition 0, then a
-  // read miss of partition 7 that meets it
-  snapshot();
-  b2 = -1;
-  for (int b = 0; b < loop_banks && b2 < 0; b++)
-    for (int r = 0; r < loop_rows && b2 < 0; r++)
-      if (!tag_img[s][b][r][TE_VALID_BIT]) begin
-        b2 = b;
-        r2 = r;
-      end
-  if (b2 < 0) begin
-    fail($sformatf("%s: no invalid location in slice %0d", name, s));
-    finish_test(name);
-  end
-  foreach (occ[p]) err_occ(p, occ[p]);
-  clear_ecc_log();
-  err_owner_flip(s, b2, r2, ERR_OWNER_VALID, word);
-  if (word != err_owner_word(0, 0))
-    fail($sformatf("%s: owner record of invalid bank %0d row %0d reads %06b", name, b2, r2, word));
-  err_row_lines(s, b2, r2, 1, hot);
-  expect_resp(rd(2, 8'h43, pa_of(hot[0]), 1, 5, INCR, CACHE_WBACK, 4'd7), OKAY);
-  wait_idle();
-  err_owner_log({name, " invalid location"}, s, b2, r2, 1, 1);
-  err_owner_flip(s, b2, r2, 6'b0, after);
-  snapshot();
-  if (!tag_img[s][b2][r2][TE_VALID_BIT] && after != err_owner_word(0, 0))
-    fail($sformatf("%s: owner record of invalid bank %0d row %0d reads %06b after the read", name,
-                   b2, r2, after));
-  err_occ(0, now);
-  if (now != occ[0]) fail($sformatf("%s: PART_OCC[0] %0d, %0d before the flip", name, now, occ[0]));
-  err_occ(7, now);
-  if (now != occ[7] + 1)
-    fail($sformatf("%s: PART_OCC[7] %0d after one fill, %0d before", name, now, occ[7]));
   finish_test(name);
 `endif
 endtask
