@@ -192,7 +192,7 @@ task automatic err_stuck(string name, int bits, bit value);
   bit [31:0] loss;
   bit [31:0] irqs;
   s = ERR_SLICE;
-  b = BUILD == 1 ? 17 : 5;
+  b = BUILD == 1 ? 0 : 5;
   r = $urandom_range(ROWS - 1);
   // valid and tag bit 0 stuck at 0, dirty and epoch stuck at 1
   if (value == 0) mask = bits == 1 ? tag_word_t'(1) << TE_VALID_BIT :
