@@ -1737,7 +1737,52 @@ endtask
 `include "bslc_tests_dec.svh"
 `include "bslc_tests_retry.svh"
 
-task automatic run_test(string name);
+// GROUP SELECTION
+// A model built with BSLC_TB_GROUP_<NAME> dispatches that group alone, so that
+// a Verilator model inlines the tasks of one group only. Without such a define
+// every group is dispatched. A new group needs a line in each list below.
+`ifdef BSLC_TB_GROUP_CORE
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_CORE
+`endif
+`ifdef BSLC_TB_GROUP_REKEY
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_REKEY
+`endif
+`ifdef BSLC_TB_GROUP_REVIEW
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_REVIEW
+`endif
+`ifdef BSLC_TB_GROUP_REGS
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_REGS
+`endif
+`ifdef BSLC_TB_GROUP_DEC
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_DEC
+`endif
+`ifdef BSLC_TB_GROUP_MNT
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_MNT
+`endif
+`ifdef BSLC_TB_GROUP_RETRY
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_RETRY
+`endif
+
+`ifndef BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_CORE
+`define BSLC_TB_RUN_REKEY
+`define BSLC_TB_RUN_REVIEW
+`define BSLC_TB_RUN_REGS
+`define BSLC_TB_RUN_DEC
+`define BSLC_TB_RUN_MNT
+`define BSLC_TB_RUN_RETRY
+`endif
+
+// CORE GROUP
+task automatic run_test_core(string name, output bit found);
+  found = 1;
   case (name)
     "idf_vectors": t_idf_vectors();
     "basic": t_basic();
@@ -1766,20 +1811,37 @@ task automatic run_test(string name);
     "lat_rd_hit": t_lat_rd_hit();
     "perf_rd_hit": t_perf_rd_hit();
     "perf_stream": t_perf_stream();
-    default: begin
-      bit found;
-      found = 0;
-      run_test_rekey(name, found);
-      if (!found) run_test_review(name, found);
-      if (!found) run_test_regs(name, found);
-      if (!found) run_test_dec(name, found);
-      if (!found) run_test_mnt(name, found);
-      if (!found) run_test_retry(name, found);
-      if (!found) begin
-        fail($sformatf("unknown test %s", name));
-        $display("TEST FAILED %s", name);
-        $finish;
-      end
-    end
+    default: found = 0;
   endcase
+endtask
+
+task automatic run_test(string name);
+  bit found;
+  found = 0;
+`ifdef BSLC_TB_RUN_CORE
+  if (!found) run_test_core(name, found);
+`endif
+`ifdef BSLC_TB_RUN_REKEY
+  if (!found) run_test_rekey(name, found);
+`endif
+`ifdef BSLC_TB_RUN_REVIEW
+  if (!found) run_test_review(name, found);
+`endif
+`ifdef BSLC_TB_RUN_REGS
+  if (!found) run_test_regs(name, found);
+`endif
+`ifdef BSLC_TB_RUN_DEC
+  if (!found) run_test_dec(name, found);
+`endif
+`ifdef BSLC_TB_RUN_MNT
+  if (!found) run_test_mnt(name, found);
+`endif
+`ifdef BSLC_TB_RUN_RETRY
+  if (!found) run_test_retry(name, found);
+`endif
+  if (!found) begin
+    fail($sformatf("unknown test %s", name));
+    $display("TEST FAILED %s", name);
+    $finish;
+  end
 endtask

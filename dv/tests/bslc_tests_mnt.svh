@@ -1087,6 +1087,7 @@ localparam int CLEAN_MISS_WINDOW = 60;   // eviction right behind the B
 
 task automatic t_mnt_clean_miss();
   la_t fill[$];
+  la_t none[$];
   int s;
   int misses;
   int met;
@@ -1131,7 +1132,7 @@ task automatic t_mnt_clean_miss();
     first = dn_log.size();
     mnt_touch_from = next_serial;
     r = mnt_req(MNT_CLEAN, MNT_RANGE, 0, base, base + 31);
-    mnt_start(r, {});
+    mnt_start(r, none);
     start = int'(cycle);
     while (count_dn_writes(range_lines, first) < dirty && int'(cycle) - start < 2000)
       @(posedge clk);

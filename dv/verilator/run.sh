@@ -52,9 +52,40 @@ if [ -z "$lines" ]; then
   exit 1
 fi
 
-# one model per file list and top, named after both
-models=$(awk '{ f = $2; sub(/^.*\//, "", f); sub(/\.f$/, "", f); print f "/" $3, $2, $3 }' \
-  <<<"$lines" | sort -u)
+# GROUPS
+# A top-level model holds one group of tests, the cases of one run_test_NAME
+# task of dv/tests, so that its test dispatch stays small enough to compile.
+# A unit bench is one model per file list and top.
+groups=$(awk '
+  /^task automatic run_test_[a-z0-9_]+\(string name, output bit found\)/ {
+    group = $3; sub(/^run_test_/, "", group); sub(/\(.*$/, "", group); next }
+  /^endtask/ { group = "" }
+  group != "" && match($0, /^ *"[A-Za-z0-9_]+":/) {
+    name = substr($0, RSTART, RLENGTH); gsub(/[ ":]/, "", name); print name, group }
+  ' dv/tests/*.svh)
+if [ -z "$groups" ]; then
+  echo "no test group found in dv/tests"
+  exit 1
+fi
+lines=$(awk -v map="$groups" '
+  BEGIN { n = split(map, m, "\n"); for (i = 1; i <= n; i++) { split(m[i], pair, " "); group[pair[1]] = pair[2] } }
+  {
+    f = $2; sub(/^.*\//, "", f); sub(/\.f$/, "", f); key = f "/" $3
+    if ($2 !~ /^dv\/unit\//) {
+      test = "basic"
+      for (i = 5; i <= NF; i++) if ($i ~ /^\+TEST=/) test = substr($i, 7)
+      if (!(test in group)) { print "no group has test " test " of line " $1 > "/dev/stderr"; bad = 1 }
+      key = key "/" group[test]
+    }
+    print key, $0
+  }
+  END { exit bad }' <<<"$lines") || exit 1
+
+# one model per file list, top and group. The largest models of each build
+# and of the unit benches take turns, so that a run cut short has all three.
+models=$(awk '{ print $1, $3, $4 }' <<<"$lines" | sort | uniq -c | sort -k1,1nr -k2,2 |
+  awk '{ kind = ($3 ~ /^dv\/unit\//) ? "unit" : $3; rank[kind]++; print rank[kind], $2, $3, $4 }' |
+  sort -k1,1n -s | awk '{ print $2, $3, $4 }')
 model_count=$(wc -l <<<"$models")
 
 # BUILD
@@ -74,79 +105,58 @@ if [ -n "$opt" ]; then
   flags+=(-MAKEFLAGS "OPT_FAST=$opt" -MAKEFLAGS "OPT_SLOW=$opt" -MAKEFLAGS "OPT_GLOBAL=$opt")
 fi
 
-# Builds share the job budget. One at a time by default, because the C++ of
-# one top took about 10 GB to compile. Verilator skips a model whose sources
-# and options are unchanged (--skip-identical), and make then recompiles
-# nothing.
-parallel=${VERILATOR_PARALLEL_BUILDS:-1}
-[ "$parallel" -gt "$jobs" ] && parallel=$jobs
-[ "$parallel" -gt "$model_count" ] && parallel=$model_count
-per_build=$((jobs / parallel > 0 ? jobs / parallel : 1))
+# A model is built while the runs of the one before it go on, so one build
+# and up to VERILATOR_JOBS runs share the machine. A build waits until
+# VERILATOR_MIN_FREE_GB of memory are available. Verilator skips a model
+# whose sources and options are unchanged (--skip-identical), and make then
+# recompiles nothing.
+min_free=${VERILATOR_MIN_FREE_GB:-0}
+per_build=$jobs
 printf '%s\n' "${flags[@]}" > "$out/logs/flags"
 
 build_one() {
   local key=$1 file_list=$2 top=$3
   local dir=$out/models/$key stem=$out/logs/build_${key//\//_}
   local flags=()
+  local group=${key#*/*/}
   mapfile -t flags < "$out/logs/flags"
+  [ "$group" != "$key" ] && flags+=(+define+BSLC_TB_GROUP_"${group^^}")
   if [ "$reuse" = 1 ] && [ -x "$dir/vtb" ]; then
     echo "reused" > "$stem.log"
-    echo "0" > "$stem.time"
+    echo "0 0 0" > "$stem.time"
     return 0
   fi
+  while [ "$(free -g | awk '/^Mem:/ { print $7 }')" -lt "$min_free" ]; do
+    sleep 30
+  done
   local begin=$SECONDS
   mkdir -p "$dir"
-  "$verilator" "${flags[@]}" --top-module "$top" -f "$file_list" -Mdir "$dir" -o vtb \
-    -j "$per_build" > "$stem.log" 2>&1
-  echo "$? $((SECONDS - begin))" > "$stem.time"
+  /usr/bin/time -v -o "$stem.usage" "$verilator" "${flags[@]}" --top-module "$top" \
+    -f "$file_list" -Mdir "$dir" -o vtb -j "$per_build" > "$stem.log" 2>&1
+  local rc=$?
+  echo "$rc $((SECONDS - begin)) $(awk '/Maximum resident/ { print $NF }' "$stem.usage")" \
+    > "$stem.time"
 }
-export -f build_one
-export out reuse per_build verilator
-
-start=$(date +%s)
-rm -f "$out"/logs/build_*.time
-awk '{ print $1, $2, $3 }' <<<"$models" | xargs -P "$parallel" -L 1 bash -c 'build_one "$@"' _
-built=$(($(date +%s) - start))
-build_failed=0
-while read -r key file_list top; do
-  stem=$out/logs/build_${key//\//_}
-  rc=1
-  secs=0
-  [ -f "$stem.time" ] && read -r rc secs < "$stem.time"
-  if [ "$rc" = 0 ] && [ -x "$out/models/$key/vtb" ]; then
-    echo "built $key in $secs s"
-  else
-    build_failed=$((build_failed + 1))
-    tail -n 20 "$stem.log"
-    echo "verilator build of $key failed, see $stem.log"
-  fi
-done <<<"$models"
-echo "built $model_count models in $built s, $parallel at a time with $per_build jobs each"
-if [ "$run" = 0 ]; then
-  [ $build_failed -eq 0 ]
-  exit
-fi
 
 # RUNS
 run_one() {
-  local name=$1 file_list=$2 top=$3 seed=$4
-  shift 4
+  local key=$1 name=$2 file_list=$3 top=$4 seed=$5
+  shift 5
   local args=("$@")
-  local key=${file_list##*/}
-  key=${key%.f}
-  local model=$out/models/$key/$top/vtb
+  local data=${key%%/*}
+  local model=$out/models/$key/vtb
   local cov=()
   args=("${args[@]//\{random_init\}/+verilator+rand+reset+2}")
   args=("${args[@]//\{seed\}/$seed}")
   if [ "$coverage" = 1 ]; then
-    mkdir -p "$out/coverage/$key"
-    rm -f "$out/coverage/$key/$name.dat"
-    cov=(+verilator+coverage+file+"$out/coverage/$key/$name.dat")
+    mkdir -p "$out/coverage/$data"
+    rm -f "$out/coverage/$data/$name.dat"
+    cov=(+verilator+coverage+file+"$out/coverage/$data/$name.dat")
   fi
   local log=$out/logs/$name.log
   local begin=$SECONDS
   local status=1
-  [ -f "$out/logs/build_${key}_$top.time" ] && read -r status _ < "$out/logs/build_${key}_$top.time"
+  [ -f "$out/logs/build_${key//\//_}.time" ] && read -r status _ < "$out/logs/build_${key//\//_}.time"
   if [ "$status" != 0 ] || [ ! -x "$model" ]; then
     echo "no model $model" > "$log"
     echo "FAIL $name 0s" > "$out/results/$name"
@@ -166,11 +176,42 @@ run_one() {
   echo "$verdict $name $((SECONDS - begin))s $key" > "$out/results/$name"
 }
 export -f run_one
-export coverage limit
+export out coverage limit
 
+# BUILDS AND RUNS
 start=$(date +%s)
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <<<"$lines"
+rm -f "$out"/logs/build_*.time
+build_failed=0
+build_secs=0
+runs_pid=
+while read -r key file_list top; do
+  build_one "$key" "$file_list" "$top"
+  stem=$out/logs/build_${key//\//_}
+  rc=1
+  secs=0
+  peak=0
+  [ -f "$stem.time" ] && read -r rc secs peak < "$stem.time"
+  build_secs=$((build_secs + secs))
+  if [ "$rc" = 0 ] && [ -x "$out/models/$key/vtb" ]; then
+    echo "built $key in $secs s, peak ${peak:-0} kB"
+  else
+    build_failed=$((build_failed + 1))
+    tail -n 20 "$stem.log"
+    echo "verilator build of $key failed, see $stem.log"
+  fi
+  [ "$run" = 0 ] && continue
+  [ -n "$runs_pid" ] && wait "$runs_pid"
+  awk -v key="$key" '$1 == key' <<<"$lines" |
+    xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ &
+  runs_pid=$!
+done <<<"$models"
+[ -n "$runs_pid" ] && wait "$runs_pid"
 ran=$(($(date +%s) - start))
+echo "built $model_count models in $build_secs s of build time, one at a time with $per_build jobs"
+if [ "$run" = 0 ]; then
+  [ $build_failed -eq 0 ]
+  exit
+fi
 
 # RESULTS
 # A line that fails in Verilator alone is listed as verilator:NAME, so that
@@ -191,7 +232,7 @@ for result in "$out"/results/*; do
     echo "$verdict    $name ($secs), log in $out/logs/$name.log"
   fi
 done
-echo "build $built s, runs $ran s on $jobs jobs"
+echo "builds and runs $ran s, $jobs runs at a time"
 echo "known issues failing as listed: $known_failed"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ] && [ $build_failed -eq 0 ]
