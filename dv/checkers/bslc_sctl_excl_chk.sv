@@ -122,6 +122,10 @@ bind bslc_sctl bslc_sctl_excl_chk #(
     .cap_row      (u_reloc.reloc_cap_row_q)
 );
 
+// This unpacked concatenation of more than 256 words in a port connection
+// makes version 5.052 of Verilator stop with an internal error, so its runs
+// leave this bind out.
+`ifndef VERILATOR
 bind bslc_sctl bslc_sctl_resid_chk #(
     .BANKS(16),
     .ROWS (ROWS),
@@ -149,3 +153,4 @@ bind bslc_sctl bslc_sctl_resid_chk #(
         g_bank[15].u_tag_ram.mem
     })
 );
+`endif
