@@ -4,3 +4,5 @@
 -f dv/checkers/units.f
 +incdir+dv/tests
 -f dv/checkers/decoupled.f
+-f dv/checkers/cover.f
+-f dv/checkers/cover_decoupled.f

@@ -1,0 +1,4 @@
++incdir+dv/checkers
+dv/checkers/bslc_cover_ctrl.sv
+dv/checkers/bslc_cover_data.sv
+dv/checkers/bslc_cover_top.sv

@@ -1,0 +1,1 @@
+dv/checkers/bslc_cover_skewed.sv
