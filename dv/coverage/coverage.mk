@@ -1,17 +1,19 @@
 # LINE AND BRANCH COVERAGE OF THE RTL, OUTSIDE CI
-# The Verilator runs of every top-level line of both builds, then the report.
-# COVERAGE_UNITS=1 adds the unit benches. The build options are those of
-# make verilator.
+# The Verilator runs of every top-level and unit line of both builds, then the
+# report. COVERAGE_UNITS=0 leaves the unit benches out. The build options are
+# those of make verilator, with two compile jobs and two runs at a time.
 COVERAGE_DIR   ?= $(BUILD_DIR)/coverage
 COVERAGE_MIN   ?= 90
-COVERAGE_UNITS ?= 0
+COVERAGE_UNITS ?= 1
+COVERAGE_JOBS  ?= 2
 
 coverage:
-	@rc=0; \
-	VERILATOR=$(VERILATOR) VERILATOR_COVERAGE=1 VERILATOR_OPT=$(VERILATOR_OPT) \
+	@rc=0; start=$$(date +%s); mkdir -p $(COVERAGE_DIR); \
+	VERILATOR=$(VERILATOR) VERILATOR_COVERAGE=1 VERILATOR_JOBS=$(COVERAGE_JOBS) VERILATOR_OPT=$(VERILATOR_OPT) \
 	  VERILATOR_FLAGS='$(VERILATOR_FLAGS)' VERILATOR_REUSE=$(VERILATOR_REUSE) \
 	  VERILATOR_UNITS=$(COVERAGE_UNITS) TEST_LIST=$(TEST_LIST) \
-	  dv/verilator/run.sh $(COVERAGE_DIR) || rc=1; \
+	  dv/verilator/run.sh $(COVERAGE_DIR) $(COVERAGE_TESTS) || rc=1; \
+	echo $$(( $$(date +%s) - start )) > $(COVERAGE_DIR)/seconds; \
 	$(MAKE) --no-print-directory coverage-report || rc=1; \
 	exit $$rc
 

@@ -204,6 +204,7 @@ def main():
         problems.append(f"no line of {args.list} selected")
     raw = collections.defaultdict(dict)
     used = collections.Counter()
+    passed_runs = set()
     left_out = []
     for name, key, group in selected:
         result = os.path.join(args.data, "results", name)
@@ -228,6 +229,7 @@ def main():
             problems.append(str(error))
             continue
         used[group] += 1
+        passed_runs.add(name)
 
     rules, rule_problems = read_exclusions(args.exclusions)
     problems += rule_problems
@@ -275,6 +277,16 @@ def main():
             if not t[kind][1]:
                 problems.append(f"{label}: no {kind} points")
 
+    # PER FILE
+    for group in groups + ["merged"]:
+        data = files if group == "merged" else per_group[group]
+        say()
+        say(f"Per file, {group if group == 'merged' else 'build ' + group}")
+        for path in sorted(data):
+            t = totals(data, lambda p, q=path: p == q)
+            say(f"{path:<44} {percent(t['line']):6.2f}% {t['line'][0]:>5}/{t['line'][1]:<5} "
+                f"{percent(t['branch']):6.2f}% {t['branch'][0]:>5}/{t['branch'][1]:<5}")
+
     # HOLES
     say()
     say(f"Largest holes, merged ({args.holes} files with the most missed lines and branches)")
@@ -301,20 +313,47 @@ def main():
             problems.append(f"{rule['where']}: exclusion covers {rule['hit']} items that ran")
 
     # COVER POINTS
+    # Every run's log ends with one COVER line per point and instance. The
+    # counts are summed over the runs, and a point that no run reached must
+    # be listed in the known issues as cover:NAME.
+    cover_counts = collections.Counter()
+    cover_runs = 0
+    for name, key, group in selected:
+        log = os.path.join(args.data, "logs", name + ".log")
+        if name not in passed_runs or not os.path.exists(log):
+            continue
+        found = False
+        with open(log, errors="replace") as handle:
+            for line in handle:
+                match = re.match(r"COVER (\S+) (\d+)\s*$", line)
+                if match:
+                    cover_counts[match.group(1)] += int(match.group(2))
+                    found = True
+                elif line.startswith("COVER "):
+                    problems.append(f"{log}: unparsed cover line {line.strip()[:80]}")
+        cover_runs += found
     say()
-    cover = Points()
-    for group in groups:
-        cover.add(raw[group], "dv/")
-    user = sorted(p for p in cover.count if p[3] == "user")
-    say(f"Cover points of the testbench and checkers: {len(user)}")
-    for point in user:
-        say(f"  {point[0]}:{point[1]} {point[4]}: {cover.count[point]}")
-        if not cover.count[point]:
-            problems.append(f"cover point {point[0]}:{point[1]} was never hit")
-    if not user and groups:
-        problems.append("no cover point in the data")
-
+    say(f"Cover points of the checkers: {len(cover_counts)}, summed over {cover_runs} runs")
+    for point in sorted(cover_counts):
+        note = ""
+        if not cover_counts[point]:
+            if "cover:" + point in known:
+                note = " (never reached, known issue)"
+            else:
+                note = " (never reached)"
+                problems.append(f"cover point {point} was never reached and is not a known issue")
+        say(f"  {point} {cover_counts[point]}{note}")
+    if not cover_counts and any(g != "unit" for g in groups):
+        problems.append("no cover point in the logs of the top-level runs")
+    with open(os.path.join(args.data, "cover.txt") if os.path.isdir(args.data) else os.devnull,
+              "w") as handle:
+        for point in sorted(cover_counts):
+            handle.write(f"{point} {cover_counts[point]}\n")
     say()
+    seconds = os.path.join(args.data, "seconds")
+    if os.path.exists(seconds):
+        with open(seconds) as handle:
+            say(f"Run time of make coverage: {int(handle.read().split()[0])} s, builds and runs")
     say(f"Runs left out: {len(left_out)}" + ("" if not left_out else ": " + ", ".join(left_out)))
     for problem in problems:
         say(f"FAIL {problem}")
@@ -334,6 +373,12 @@ def main():
                         total[key] += hits
             for key in sorted(total):
                 handle.write(f"C '{key}' {total[key]}\n")
+        for group in groups:
+            with open(os.path.join(args.data, f"files_{group}.txt"), "w") as handle:
+                for path in sorted(per_group[group]):
+                    t = totals(per_group[group], lambda p, q=path: p == q)
+                    handle.write(f"{path} {t['line'][0]}/{t['line'][1]} "
+                                 f"{t['branch'][0]}/{t['branch'][1]}\n")
         with open(os.path.join(args.data, "files.txt"), "w") as handle:
             for path in sorted(files):
                 t = totals(files, lambda p, q=path: p == q)
