@@ -175,15 +175,43 @@ run_one() {
   fi
   echo "$verdict $name $((SECONDS - begin))s $key" > "$out/results/$name"
 }
-export -f run_one
-export out coverage limit
 
 # BUILDS AND RUNS
+# The runner takes the lines of each model once it is built and keeps up to
+# VERILATOR_JOBS runs going while the later models build.
+ready=$out/logs/ready
+: > "$ready"
+runner() {
+  local taken=0 key line
+  while :; do
+    key=$(sed -n "$((taken + 1))p" "$ready")
+    if [ -z "$key" ]; then
+      sleep 5
+      continue
+    fi
+    taken=$((taken + 1))
+    [ "$key" = END ] && break
+    while read -r line; do
+      [ -z "$line" ] && continue
+      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+        wait -n
+      done
+      # shellcheck disable=SC2086
+      run_one $line &
+    done <<<"$(awk -v key="$key" '$1 == key' <<<"$lines")"
+  done
+  wait
+}
+
 start=$(date +%s)
 rm -f "$out"/logs/build_*.time
 build_failed=0
 build_secs=0
-runs_pid=
+runner_pid=
+if [ "$run" != 0 ]; then
+  runner &
+  runner_pid=$!
+fi
 while read -r key file_list top; do
   build_one "$key" "$file_list" "$top"
   stem=$out/logs/build_${key//\//_}
@@ -199,13 +227,10 @@ while read -r key file_list top; do
     tail -n 20 "$stem.log"
     echo "verilator build of $key failed, see $stem.log"
   fi
-  [ "$run" = 0 ] && continue
-  [ -n "$runs_pid" ] && wait "$runs_pid"
-  awk -v key="$key" '$1 == key' <<<"$lines" |
-    xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ &
-  runs_pid=$!
+  echo "$key" >> "$ready"
 done <<<"$models"
-[ -n "$runs_pid" ] && wait "$runs_pid"
+echo END >> "$ready"
+[ -n "$runner_pid" ] && wait "$runner_pid"
 ran=$(($(date +%s) - start))
 echo "built $model_count models in $build_secs s of build time, one at a time with $per_build jobs"
 if [ "$run" = 0 ]; then
