@@ -29,6 +29,25 @@ def read_list(path, builds, units):
     return selected
 
 
+def list_files(path, seen=None):
+    """RTL source files named by a file list and the lists it includes."""
+    seen = set() if seen is None else seen
+    files = set()
+    if path in seen or not os.path.exists(path):
+        return files
+    seen.add(path)
+    with open(path) as handle:
+        for raw in handle:
+            fields = raw.split()
+            if not fields or fields[0].startswith("//") or fields[0].startswith("#"):
+                continue
+            if fields[0] == "-f" and len(fields) > 1:
+                files |= list_files(fields[1], seen)
+            elif fields[0].startswith("rtl/") and fields[0].endswith(".v"):
+                files.add(fields[0])
+    return files
+
+
 def known_names(path):
     names = set()
     if os.path.exists(path):
@@ -234,12 +253,22 @@ def main():
     rules, rule_problems = read_exclusions(args.exclusions)
     problems += rule_problems
 
+    # A build's figure holds its top-level runs and the unit runs, counted
+    # over the RTL files of the build's own file list.
     groups = [g for g in args.builds + ["unit"] if used[g]]
     per_group = {}
     merged = Points()
     for group in groups:
         points = Points()
         points.add(raw[group], "rtl/")
+        if group != "unit":
+            points.add(raw["unit"], "rtl/")
+            build_files = list_files(BUILD_LISTS[group])
+            if not build_files:
+                problems.append(f"{BUILD_LISTS[group]}: no RTL file found")
+            for point in list(points.count):
+                if point[0] not in build_files:
+                    del points.count[point]
         merged.add(raw[group], "rtl/")
         per_group[group] = measure(points, rules, track=False)
     files = measure(merged, rules, track=True)

@@ -86,6 +86,12 @@ lines=$(awk -v map="$groups" '
 models=$(awk '{ print $1, $3, $4 }' <<<"$lines" | sort | uniq -c | sort -k1,1nr -k2,2 |
   awk '{ kind = ($3 ~ /^dv\/unit\//) ? "unit" : $3; rank[kind]++; print rank[kind], $2, $3, $4 }' |
   sort -k1,1n -s | awk '{ print $2, $3, $4 }')
+# with VERILATOR_REUSE=1 the models already built go first
+if [ "$reuse" = 1 ]; then
+  models=$(while read -r key rest; do
+    [ -x "$out/models/$key/vtb" ] && echo "0 $key $rest" || echo "1 $key $rest"
+  done <<<"$models" | sort -k1,1n -s | cut -d' ' -f2-)
+fi
 model_count=$(wc -l <<<"$models")
 
 # BUILD
