@@ -804,10 +804,13 @@ module tb_sdat;
   task automatic random_traffic(int ops, int fill_err_pct, int wb_err_pct, int sbe_pct,
                                 int dbe_pct);
     for (int n = 0; n < ops; n++) begin
+      int l;
+      int r;
+      bit alloc;
       if ($urandom_range(99) < reloc_pct) random_move();
-      int l = $urandom_range(NLINES - 1);
-      int r = $urandom_range(99);
-      bit alloc = $urandom_range(99) < 85;
+      l = $urandom_range(NLINES - 1);
+      r = $urandom_range(99);
+      alloc = $urandom_range(99) < 85;
       if (lost[l]) begin
         if ($urandom_range(1)) op_rderr(l);
         else op_rderr_write(l);

@@ -159,12 +159,13 @@ module tb_sdat_mem #(
       end
       if (cand.size() > 0 && $urandom_range(99) < 85) begin
         int n = cand[$urandom_range(cand.size()-1)];
+        bit [511:0] line;
         if (rd_q[n].beat == 0)
           foreach (rd_q[k]) if (k != n && rd_q[k].beat == 1) begin
             interleaved++;
             break;
           end
-        bit [511:0] line = peek(rd_q[n].la);
+        line = peek(rd_q[n].la);
         if (rready !== 1'b1) $error("mem: RREADY low outside reset");
         rvalid = 1;
         rid = rd_q[n].id;
