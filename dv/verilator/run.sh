@@ -21,7 +21,6 @@ run=${VERILATOR_RUN:-1}
 
 cd "$root" || exit 1
 mkdir -p "$out/logs" "$out/results" "$out/models"
-rm -f "$out"/results/*
 
 # TESTS
 # Every top-level line of the test list for each build, or the named ones, and
@@ -80,6 +79,10 @@ lines=$(awk -v map="$groups" '
     print key, $0
   }
   END { exit bad }' <<<"$lines") || exit 1
+
+# A run of some lines keeps the results of the others, so that a later run
+# can add to the same folder.
+awk '{ print $2 }' <<<"$lines" | while read -r name; do rm -f "$out/results/$name"; done
 
 # one model per file list, top and group. The largest models of each build
 # and of the unit benches take turns, so that a run cut short has all three.
