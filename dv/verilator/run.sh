@@ -171,7 +171,8 @@ run_one() {
     echo "FAIL $name 0s" > "$out/results/$name"
     return
   fi
-  timeout "$limit" "$model" +verilator+seed+"$seed" "${args[@]}" "${cov[@]}" > "$log" 2>&1
+  # in the script's own process group, so that stopping the script stops its runs
+  timeout --foreground "$limit" "$model" +verilator+seed+"$seed" "${args[@]}" "${cov[@]}" > "$log" 2>&1
   local rc=$?
   local verdict=FAIL
   # a top-level run must name its own line, a unit bench may print its own name
