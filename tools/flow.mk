@@ -10,7 +10,11 @@ EQUIV_TOOL  ?= eqcheck
 # Tests of one file list and top load one compile from the cache, which the
 # simulator checks against the sources on every run. A run with a two-state
 # part is never kept there and compiles each time.
-SIM_TEMPLATE ?= $(SIM_TOOL) sim -f {list} --top {top} --seed {seed} --cache {cache} {args}
+# One thread a test, because the runner already runs TEST_JOBS tests at once
+# and more threads only add CPU time on a machine with few cores.
+SIM_THREADS  ?= 1
+SIM_TEMPLATE ?= $(SIM_TOOL) sim -f {list} --top {top} --seed {seed} --threads $(SIM_THREADS) \
+  --cache {cache} {args}
 
 # RANDOM INITIAL STATE OF EVERY REGISTER AND MEMORY WORD
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module bslc_top
