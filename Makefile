@@ -7,6 +7,7 @@ TOP         ?= bslc_top
 BUILD_DIR   ?= build
 TEST_LIST   ?= dv/tests.list
 PERF_LIST   ?= dv/perf.list
+REGRESS_LIST ?= dv/regress.list
 
 VERILATOR   ?= verilator
 SLANG       ?= slang
@@ -16,7 +17,7 @@ LINT_WAIVERS = rtl/lint/waivers.vlt
 BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
-.PHONY: all lint test elab perf verilator idf-vectors idf-check regmap regmap-check clean synth \
+.PHONY: all lint test elab perf regress verilator idf-vectors idf-check regmap regmap-check clean synth \
   synth-slice synth-decoupled synth-slice-decoupled pnr equiv equiv-synth equiv-route formal \
   coverage coverage-report coverage-annotate
 
@@ -40,6 +41,21 @@ perf: tools-check
 	SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' TEST_OUT=$(BUILD_DIR)/perf \
 	  scripts/run_tests.sh $(PERF_LIST)
 	@grep -h '^FIGURE' $(BUILD_DIR)/perf/*.log || { echo "no figure reported"; exit 1; }
+
+# FULL REGRESSION: the CI list, the regression list and make perf
+REGRESS_DIR = $(BUILD_DIR)/regress
+
+regress: tools-check idf-check regmap-check regs-header-check
+	@mkdir -p $(REGRESS_DIR)
+	@{ SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' TEST_OUT=$(REGRESS_DIR)/test \
+	  scripts/run_tests.sh $(TEST_LIST) $(REGRESS_LIST); echo $$? > $(REGRESS_DIR)/test.rc; } | \
+	  tee $(REGRESS_DIR)/test.txt
+	@{ $(MAKE) --no-print-directory perf; echo $$? > $(REGRESS_DIR)/perf.rc; } | tee $(REGRESS_DIR)/perf.txt
+	@cat $(REGRESS_DIR)/test.txt $(REGRESS_DIR)/perf.txt | awk \
+	  '/^[0-9]+ passed, [0-9]+ failed, [0-9]+ known failing/ { p += $$1; f += $$3; k += $$5; n++ } \
+	  END { if (n != 2) { print "regress: a part printed no count"; exit 1 } \
+	  printf "regress: %d passed, %d failed, %d known failing\n", p, f, k }'
+	@test "$$(cat $(REGRESS_DIR)/test.rc)" = 0 && test "$$(cat $(REGRESS_DIR)/perf.rc)" = 0
 
 # THE TOP-LEVEL TESTS OF BOTH BUILDS IN VERILATOR, OUTSIDE CI
 # VERILATOR_TESTS names a subset, VERILATOR_COVERAGE=1 adds line coverage,
