@@ -12,6 +12,7 @@ import time
 
 COPIED = ["rtl", "dv", "scripts", "syn/macros"]
 FIELDS = ["id", "unit", "class", "file", "test", "old", "new"]
+LISTS = ["dv/tests.list", "dv/regress.list"]
 MAX_JOBS = 2
 MAX_WAIVED = 2
 LOG_KEEP = 4 << 20
@@ -32,19 +33,20 @@ def read_table(path):
     return rows
 
 
-def read_waived(path):
-    waived = {}
+def read_reasons(path, what, limit=None):
+    """Rows of a waiver or proof list: an id, then its reason or the proof that was run."""
+    reasons = {}
     if path and pathlib.Path(path).exists():
         for line in pathlib.Path(path).read_text().splitlines():
             if not line.strip() or line.startswith("#"):
                 continue
             ident, _, reason = line.partition(" ")
             if not reason.strip():
-                sys.exit(f"{path}: waiver of {ident} gives no reason")
-            waived[ident] = reason.strip()
-    if len(waived) > MAX_WAIVED:
-        sys.exit(f"{path}: {len(waived)} waivers, at most {MAX_WAIVED} allowed")
-    return waived
+                sys.exit(f"{path}: {what} of {ident} gives no reason")
+            reasons[ident] = reason.strip()
+    if limit is not None and len(reasons) > limit:
+        sys.exit(f"{path}: {len(reasons)} rows {what}, at most {limit} allowed")
+    return reasons
 
 
 def make_tree(root, tree):
@@ -83,7 +85,7 @@ def run_test(tree, test, out, limit):
     )
     start = time.monotonic()
     subprocess.run(
-        ["bash", "scripts/run_tests.sh", "dv/tests.list"],
+        ["bash", "scripts/run_tests.sh"] + [name for name in LISTS if (tree / name).exists()],
         cwd=tree,
         env=env,
         stdout=subprocess.DEVNULL,
@@ -91,10 +93,31 @@ def run_test(tree, test, out, limit):
         check=False,
     )
     seconds = time.monotonic() - start
-    result = out / f"{test}.result"
+    verdict, cpu = read_result(out / f"{test}.result")
     log = out / f"{test}.log"
-    verdict = result.read_text().split()[0] if result.exists() else None
-    return verdict, (log if log.exists() else None), seconds
+    return verdict, (log if log.exists() else None), seconds, cpu
+
+
+def read_result(path):
+    """Verdict and CPU seconds of one line of the test runner, or None."""
+    if not path.exists():
+        return None, 0.0
+    parts = path.read_text().split()
+    cpu = float(parts[3]) if len(parts) > 3 else 0.0
+    return parts[0], cpu
+
+
+def newest_source(root):
+    newest = 0.0
+    for name in COPIED + LISTS:
+        source = root / name
+        if source.is_file():
+            newest = max(newest, source.stat().st_mtime)
+        elif source.is_dir():
+            for path in source.rglob("*"):
+                if path.is_file():
+                    newest = max(newest, path.stat().st_mtime)
+    return newest
 
 
 def log_lines(log):
@@ -139,9 +162,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--waived", default="dv/mutants/waived.list")
+    parser.add_argument("--proved", default="dv/mutants/proved.list")
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=MAX_JOBS)
     parser.add_argument("--filter", default=".", help="regex on the mutant id")
+    parser.add_argument("--clean-results", help="test runner output whose passes stand for the clean runs")
     parser.add_argument("--time-min", type=int, default=300, help="least wall-clock seconds per run")
     parser.add_argument("--time-factor", type=int, default=10, help="limit as a multiple of the clean run")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
@@ -156,29 +181,47 @@ def main():
 
     root = pathlib.Path.cwd()
     rows = [row for row in read_table(args.table) if re.search(args.filter, row["id"])]
-    waived = read_waived(args.waived)
+    waived = read_reasons(args.waived, "waived", MAX_WAIVED)
+    proved = read_reasons(args.proved, "proved")
     if not rows:
         sys.exit("no mutant selected")
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
 
     # CLEAN RUNS
+    # A pass of the test runner on the same sources stands for a clean run. A
+    # result older than any source file is not taken, and the test is run again.
+    taken = {}
+    if args.clean_results:
+        results = pathlib.Path(args.clean_results)
+        newest = newest_source(root)
+        for row in rows:
+            path = results / f"{row['test']}.result"
+            verdict, cpu = read_result(path)
+            if verdict == "PASS" and path.stat().st_mtime > newest:
+                taken[row["test"]] = (verdict, float(path.read_text().split()[2]), 0.0)
+
     def clean_run(test):
+        if test in taken:
+            return (test,) + taken[test] + (True,)
         work = out / "clean" / test
         make_tree(root, work / "tree")
         if (work / "test").exists():
             shutil.rmtree(work / "test")
-        verdict, _, seconds = run_test(work / "tree", test, work / "test", args.time_min * args.time_factor)
+        verdict, _, seconds, cpu = run_test(work / "tree", test, work / "test", args.time_min * args.time_factor)
         if not args.keep:
             shutil.rmtree(work / "tree")
-        return test, verdict, seconds
+        return test, verdict, seconds, cpu, False
 
     tests = sorted({row["test"] for row in rows})
     clean = {}
+    clean_cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for test, verdict, seconds in pool.map(clean_run, tests):
+        for test, verdict, seconds, cpu, reused in pool.map(clean_run, tests):
             clean[test] = (verdict, seconds)
-            print(f"clean   {test:26s} {verdict or 'NO RESULT'} {seconds:.0f}s", flush=True)
+            clean_cpu += cpu
+            source = f"passed in {args.clean_results}" if reused else f"{seconds:.0f}s, {cpu:.1f}s CPU"
+            print(f"clean   {test:26s} {verdict or 'NO RESULT'} ({source})", flush=True)
 
     # MUTANT RUNS
     def mutant_run(row):
@@ -186,41 +229,47 @@ def main():
         tree = work / "tree"
         verdict, seconds = clean[row["test"]]
         if verdict != "PASS":
-            return row, "clean-failed", f"{row['test']} does not pass unchanged", 0.0
+            return row, "clean-failed", f"{row['test']} does not pass unchanged", 0.0, 0.0
         make_tree(root, tree)
         problem = apply_fault(tree, row)
         if problem:
-            return row, "apply-error", problem, 0.0
+            return row, "apply-error", problem, 0.0, 0.0
         if (work / "test").exists():
             shutil.rmtree(work / "test")
         limit = max(args.time_min, int(args.time_factor * seconds))
-        verdict, log, seconds = run_test(tree, row["test"], work / "test", limit)
+        verdict, log, seconds, cpu = run_test(tree, row["test"], work / "test", limit)
         outcome, detail = classify(verdict, log, build_error, run_error)
         if not args.keep:
             shutil.rmtree(tree)
-        return row, outcome, detail, seconds
+        return row, outcome, detail, seconds, cpu
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, outcome, detail, seconds in pool.map(mutant_run, rows):
-            if outcome == "survived" and row["id"] in waived:
+        for row, outcome, detail, seconds, cpu in pool.map(mutant_run, rows):
+            if outcome == "survived" and row["id"] in proved:
+                outcome = "proved"
+                detail = proved[row["id"]]
+            elif outcome == "survived" and row["id"] in waived:
                 outcome = "waived"
                 detail = waived[row["id"]]
-            results.append((row, outcome, detail, seconds))
-            print(f"{row['id']:4s} {outcome:12s} {row['test']:26s} {seconds:5.0f}s  {detail[:150]}", flush=True)
+            results.append((row, outcome, detail, seconds, cpu))
+            print(f"{row['id']:4s} {outcome:12s} {row['test']:26s} {seconds:5.0f}s {cpu:6.1f}s CPU  {detail[:150]}",
+                  flush=True)
 
     with open(out / "results.tsv", "w") as table:
-        table.write("id\ttest\toutcome\tseconds\tdetail\n")
-        for row, outcome, detail, seconds in results:
-            table.write(f"{row['id']}\t{row['test']}\t{outcome}\t{seconds:.0f}\t{detail}\n")
+        table.write("id\ttest\toutcome\tseconds\tcpu\tdetail\n")
+        for row, outcome, detail, seconds, cpu in results:
+            table.write(f"{row['id']}\t{row['test']}\t{outcome}\t{seconds:.0f}\t{cpu:.1f}\t{detail}\n")
 
-    counts = {}
-    for _, outcome, _, _ in results:
+    counts = {name: 0 for name in ("killed", "survived", "proved", "waived")}
+    for _, outcome, _, _, _ in results:
         counts[outcome] = counts.get(outcome, 0) + 1
-    print(", ".join(f"{counts[k]} {k}" for k in sorted(counts)))
-    bad = [row["id"] for row, outcome, _, _ in results if outcome not in ("killed", "waived")]
+    mutant_cpu = sum(cpu for _, _, _, _, cpu in results)
+    print(", ".join(f"{counts[name]} {name}" for name in counts))
+    print(f"CPU time (user plus system): {clean_cpu:.1f}s of clean runs, {mutant_cpu:.1f}s of mutant runs")
+    bad = [row["id"] for row, outcome, _, _, _ in results if outcome not in ("killed", "proved", "waived")]
     if bad:
-        print("not killed and not waived: " + " ".join(bad))
+        print("neither killed, proved nor waived: " + " ".join(bad))
         sys.exit(1)
 
 
