@@ -154,10 +154,10 @@ bind bslc_sctl bslc_sctl_excl_chk #(
     .trk_dst_bank (u_reloc.trk_dst_bank_q),
     .trk_dst_row  (u_reloc.trk_dst_row_q),
     .cap_row      (u_reloc.reloc_cap_row_q),
-    .q1_valid     (u_dopq.dopq_push_first),
-    .q1           (u_dopq.dopq_first),
-    .q2_valid     (u_dopq.dopq_push_second),
-    .q2           (u_dopq.dopq_second)
+    .q1_valid     (u_core.u_dopq.dopq_push_first),
+    .q1           (u_core.u_dopq.dopq_first),
+    .q2_valid     (u_core.u_dopq.dopq_push_second),
+    .q2           (u_core.u_dopq.dopq_second)
 );
 
 // This unpacked concatenation of more than 256 words in a port connection

@@ -78,6 +78,7 @@ module bslc_sctl_core #(
     output                   v_s7,
     input                    v_s8,
     output [           31:0] tag_s6,
+    output [          103:0] op_s6,
     output [          103:0] op_s7,
     output [RSETS*ROW_W-1:0] rows_s5,
     output [RSETS*ROW_W-1:0] rows_s6,
@@ -437,6 +438,7 @@ module bslc_sctl_core #(
   // Only the line and partition of the S6 op feed the lock compares.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SCTL_OP_W-1:0] sctl_op_s6;
+  assign op_s6 = sctl_op_s6;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bslc_sctl_pipe #(

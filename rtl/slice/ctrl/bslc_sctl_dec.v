@@ -214,6 +214,7 @@ module bslc_sctl_dec #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [         31:0] sctl_tag_s6;
   wire [SCTL_OP_W-1:0] sctl_op_s7;
+  wire [SCTL_OP_W-1:0] sctl_op_s6;
   wire [   ROWS_W-1:0] sctl_rows_s5;
   wire [   ROWS_W-1:0] sctl_rows_s6;
   wire [   ROWS_W-1:0] sctl_rows_s7;
@@ -957,6 +958,7 @@ module bslc_sctl_dec #(
       .v_s7                   (sctl_v_s7),
       .v_s8                   (sctl_v_s8),
       .tag_s6                 (sctl_tag_s6),
+      .op_s6                  (sctl_op_s6),
       .op_s7                  (sctl_op_s7),
       .rows_s5                (sctl_rows_s5),
       .rows_s6                (sctl_rows_s6),
