@@ -329,6 +329,16 @@ module bslc_sctl_dec_decide #(
     end
   end
 
+  // The generation of every holder is read out before the decision picks
+  // one, so that the late choice selects two bits and not a holder index.
+  // Padded to the 32 values of a tracker number.
+  wire [2*32-1:0] lk_trk_gen_pad = {{(2 * (32 - TRACKERS)) {1'b0}}, trk_gen};
+  wire [1:0] lk_line_gen = mshr_gen[2*lk_line_holder+:2];
+  wire [1:0] lk_loc_gen = mshr_gen[2*lk_loc_holder+:2];
+  wire [1:0] lk_wbt_gen = wbt_gen[2*lk_wbt_holder+:2];
+  wire [1:0] lk_trk_line_gen = lk_trk_gen_pad[2*lk_trk_line_holder+:2];
+  wire [1:0] lk_trk_loc_gen = lk_trk_gen_pad[2*lk_trk_loc_holder+:2];
+
   wire lk_line_locked = |mshr_line_match_s7;
   wire lk_wbt_locked = |wbt_match_s7;
   wire lk_trk_locked = |trk_line_match_s7;
@@ -474,7 +484,6 @@ module bslc_sctl_dec_decide #(
       .lk_vic_vec             (lk_vic_vec),
       .lk_any_unlocked        (lk_any_unlocked),
       .lk_pick_vec            (lk_pick_vec),
-      .lk_pick_bank           (lk_pick_bank),
       .lk_pick_row            (lk_pick_row),
       .lk_pick_ent            (lk_pick_ent),
       .lk_pick_dirty          (lk_pick_dirty),
@@ -505,10 +514,12 @@ module bslc_sctl_dec_decide #(
       .retry_match_slot_s7    (retry_match_slot_s7),
       .retry_match_gen_s7     (retry_match_gen_s7),
       .retry_behind_waiting_s7(retry_behind_waiting_s7),
-      .mshr_gen               (mshr_gen),
+      .lk_line_gen            (lk_line_gen),
+      .lk_loc_gen             (lk_loc_gen),
+      .lk_wbt_gen             (lk_wbt_gen),
+      .lk_trk_line_gen        (lk_trk_line_gen),
+      .lk_trk_loc_gen         (lk_trk_loc_gen),
       .mshr_free_idx          (mshr_free_idx),
-      .wbt_gen                (wbt_gen),
-      .trk_gen                (trk_gen),
       .trk_dirty              (trk_dirty),
       .trk_dent               (trk_dent),
       .stop_row_s7            (stop_row_s7),

@@ -40,7 +40,6 @@ module bslc_sctl_dec_decide_chain #(
     input [     23:0] lk_vic_vec,
     input             lk_any_unlocked,
     input [     23:0] lk_pick_vec,
-    input [      4:0] lk_pick_bank,
     input [ROW_W-1:0] lk_pick_row,
     // The valid, dirty and epoch bits of the picked entry arrive apart.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -76,10 +75,12 @@ module bslc_sctl_dec_decide_chain #(
     input [ 4:0] retry_match_slot_s7,
     input [ 1:0] retry_match_gen_s7,
     input        retry_behind_waiting_s7,
-    input [MSHRS*2-1:0] mshr_gen,
+    input [        1:0] lk_line_gen,
+    input [        1:0] lk_loc_gen,
+    input [        1:0] lk_wbt_gen,
+    input [        1:0] lk_trk_line_gen,
+    input [        1:0] lk_trk_loc_gen,
     input [        5:0] mshr_free_idx,
-    input [ WBTS*2-1:0] wbt_gen,
-    input [       47:0] trk_gen,
     input [       23:0] trk_dirty,
     input [24*DENT_W-1:0] trk_dent,
     input [       10:0] stop_row_s7,
@@ -205,6 +206,28 @@ module bslc_sctl_dec_decide_chain #(
     end
   endfunction
 
+  // The pointer of a drawn bank is built from the one-hot vector, so no
+  // encode and subtract follow the draw.
+  function [BSLC_RP_W-1:0] make_rptr_vec;
+    input [BANKS-1:0] vec;
+    input [ROW_W-1:0] row;
+    reg [WAYS-1:0] way_vec;
+    integer i;
+    begin
+      way_vec = vec[WAYS-1:0] | vec[BANKS-1:WAYS];
+      make_rptr_vec = {BSLC_RP_W{1'b0}};
+      make_rptr_vec[BSLC_RP_VALID_BIT] = 1'b1;
+      make_rptr_vec[BSLC_RP_SKEW_BIT] = |vec[BANKS-1:WAYS];
+      for (i = 0; i < WAYS; i = i + 1) begin
+        make_rptr_vec[BSLC_RP_WAY_LSB+:4] = make_rptr_vec[BSLC_RP_WAY_LSB+:4] |
+            ({4{way_vec[i]}} & i[3:0]);
+      end
+      for (i = 0; i < ROW_W; i = i + 1) begin
+        make_rptr_vec[BSLC_RP_ROW_LSB+i] = row[i];
+      end
+    end
+  endfunction
+
   function [SCTL_Q_W-1:0] make_q;
     input dop;
     input [3:0] kind;
@@ -252,7 +275,6 @@ module bslc_sctl_dec_decide_chain #(
   // end of a table.
   localparam TRK_SLOTS = 32;
   wire [TRK_SLOTS*DENT_W-1:0] trk_dent_pad = {{((TRK_SLOTS - TRACKERS) * DENT_W) {1'b0}}, trk_dent};
-  wire [2*TRK_SLOTS-1:0] trk_gen_pad = {{(2 * (TRK_SLOTS - TRACKERS)) {1'b0}}, trk_gen};
   wire [TRK_SLOTS-1:0] trk_dirty_pad = {{(TRK_SLOTS - TRACKERS) {1'b0}}, trk_dirty};
 
   // DATA ENTRIES
@@ -267,6 +289,12 @@ module bslc_sctl_dec_decide_chain #(
   wire [4:0] lk_own_bank = lk_aux[SCTL_AUX_SKEW_BIT] ?
       (5'd12 + {1'b0, lk_aux[SCTL_AUX_WAY_LSB+:4]}) : {1'b0, lk_aux[SCTL_AUX_WAY_LSB+:4]};
   wire [ROW_W-1:0] lk_own_row = lk_aux[SCTL_AUX_ROW_LSB+:ROW_W];
+
+  // The victim read of a drawn entry is built whether or not it is queued,
+  // and only its valid flag waits for the dirty bit and the candidate check.
+  wire [SCTL_Q_W-1:0] lk_vic_rd_q = make_q(1'b1, SCTL_DOP_VICTIM_RD, lk_pick_fptr, 6'd0,
+                                           lk_pick_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W], 1'b1,
+                                           lk_pick_ent[BSLC_TE_PART_LSB+:BSLC_PART_W], Q_LOCK);
 
   // DECISION
   reg lk_fill_reach;
@@ -293,7 +321,7 @@ module bslc_sctl_dec_decide_chain #(
     lk_draw_use     = 1'b0;
     lk_rp_we        = 1'b0;
     lk_rp_waddr     = lk_pick_fptr;
-    lk_rp_wdata     = make_rptr(lk_pick_bank, lk_pick_row);
+    lk_rp_wdata     = make_rptr_vec(lk_pick_vec, lk_pick_row);
     lk_pass_release = 1'b0;
     lk_pass_wait    = 1'b0;
     lk_evict_done   = 1'b0;
@@ -380,24 +408,13 @@ module bslc_sctl_dec_decide_chain #(
       // DESTINATION PASS
       // The destination takes the tag with its data entry and the source is
       // cleared in the same commit. No data moves.
+      lk_q1 = lk_vic_rd_q;
       if (lk_vic_any) begin
         lk_move_ok  = 1'b1;
         lk_op_we    = lk_vic_vec | lk_trk_vec;
         lk_rp_we    = 1'b1;
         lk_rp_waddr = lk_trk_fptr;
-        if (lk_pick_dirty) begin
-          lk_q1_valid = 1'b1;
-          lk_q1 = make_q(
-            1'b1,
-            SCTL_DOP_VICTIM_RD,
-            lk_pick_fptr,
-            6'd0,
-            lk_pick_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W],
-            1'b1,
-            lk_pick_ent[BSLC_TE_PART_LSB+:BSLC_PART_W],
-            Q_LOCK
-          );
-        end
+        lk_q1_valid = lk_pick_dirty;
       end
     end else if ((lk_src == SCTL_SRC_REPLAY) && retry_behind_waiting_s7) begin
       lk_act_squash = 1'b1;
@@ -412,12 +429,12 @@ module bslc_sctl_dec_decide_chain #(
       lk_act_retry = 1'b1;
       lk_hold_kind = SCTL_HOLD_MSHR;
       lk_hold_idx  = {5'd0, lk_line_holder};
-      lk_hold_gen  = mshr_gen[2*lk_line_holder+:2];
+      lk_hold_gen  = lk_line_gen;
     end else if (lk_wbt_locked) begin
       lk_act_retry = 1'b1;
       lk_hold_kind = SCTL_HOLD_WBT;
       lk_hold_idx  = {5'd0, lk_wbt_holder};
-      lk_hold_gen  = wbt_gen[2*lk_wbt_holder+:2];
+      lk_hold_gen  = lk_wbt_gen;
     end else if (lk_trk_locked && lk_write) begin
       // WRITE TO A LINE IN MOTION
       // The write goes in place to the line's data entry, and the tracker
@@ -439,17 +456,17 @@ module bslc_sctl_dec_decide_chain #(
       lk_act_retry = 1'b1;
       lk_hold_kind = SCTL_HOLD_TRK_LINE;
       lk_hold_idx  = {6'd0, lk_trk_line_holder};
-      lk_hold_gen  = trk_gen_pad[2*lk_trk_line_holder+:2];
+      lk_hold_gen  = lk_trk_line_gen;
     end else if (lk_hit && lk_hit_mshr_locked) begin
       lk_act_retry = 1'b1;
       lk_hold_kind = SCTL_HOLD_MSHR;
       lk_hold_idx  = {5'd0, lk_loc_holder};
-      lk_hold_gen  = mshr_gen[2*lk_loc_holder+:2];
+      lk_hold_gen  = lk_loc_gen;
     end else if (lk_hit && lk_hit_trk_locked) begin
       lk_act_retry = 1'b1;
       lk_hold_kind = SCTL_HOLD_TRK_FREE;
       lk_hold_idx  = {6'd0, lk_trk_loc_holder};
-      lk_hold_gen  = trk_gen_pad[2*lk_trk_loc_holder+:2];
+      lk_hold_gen  = lk_trk_loc_gen;
     end else if (lk_err_miss) begin
       // POISONED LINE OR LOST DATA
       lk_ev_miss = 1'b1;
@@ -497,19 +514,8 @@ module bslc_sctl_dec_decide_chain #(
       lk_op_we        = lk_pick_vec;
       lk_rp_waddr     = lk_fill_fptr;
       lk_draw_use     = lk_fill_inv;
-      if (!lk_fill_inv && lk_pick_dirty) begin
-        lk_q1_valid = 1'b1;
-        lk_q1 = make_q(
-          1'b1,
-          SCTL_DOP_VICTIM_RD,
-          lk_pick_fptr,
-          6'd0,
-          lk_pick_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W],
-          1'b1,
-          lk_pick_ent[BSLC_TE_PART_LSB+:BSLC_PART_W],
-          Q_LOCK
-        );
-      end
+      lk_q1           = lk_vic_rd_q;
+      lk_q1_valid     = !lk_fill_inv && lk_pick_dirty;
       if (lk_fill_inv && !draw_seq_s7) begin
         // A random draw waits for the evict pass before its fetch, its
         // full-line write and the reverse pointer of the new owner.
@@ -572,7 +578,6 @@ module bslc_sctl_dec_decide_chain #(
       lk_rp_waddr     = lk_pick_fptr;
       lk_draw_use     = 1'b0;
       lk_q1_valid     = 1'b0;
-      lk_q1           = {SCTL_Q_W{1'b0}};
       lk_mshr_alloc   = 1'b0;
       lk_mshr_evict   = 1'b0;
       lk_q2_valid     = 1'b0;
@@ -584,11 +589,11 @@ module bslc_sctl_dec_decide_chain #(
       end else if (mshr_loc_lock_s7 != {BANKS{1'b0}}) begin
         lk_hold_kind = SCTL_HOLD_MSHR;
         lk_hold_idx  = {5'd0, lk_loc_holder};
-        lk_hold_gen  = mshr_gen[2*lk_loc_holder+:2];
+        lk_hold_gen  = lk_loc_gen;
       end else if (trk_loc_match_s7 != {TRACKERS{1'b0}}) begin
         lk_hold_kind = SCTL_HOLD_TRK_FREE;
         lk_hold_idx  = {6'd0, lk_trk_loc_holder};
-        lk_hold_gen  = trk_gen_pad[2*lk_trk_loc_holder+:2];
+        lk_hold_gen  = lk_trk_loc_gen;
       end else if (lk_any_unlocked) begin
         lk_hold_kind = SCTL_HOLD_ROW;
         lk_hold_idx  = stop_row_s7;
