@@ -448,8 +448,6 @@ module bslc_sctl_dec_decide #(
 
   bslc_sctl_dec_decide_chain #(
       .ROW_W (ROW_W),
-      .MSHRS (MSHRS),
-      .WBTS  (WBTS),
       .DENT_W(DENT_W)
   ) u_chain (
       .lk_src                 (lk_src),

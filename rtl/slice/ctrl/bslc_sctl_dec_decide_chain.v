@@ -1,8 +1,6 @@
 // S7 decision chain of the decoupled slice control and the entries it writes.
 module bslc_sctl_dec_decide_chain #(
     parameter ROW_W  = 10,
-    parameter MSHRS  = 64,
-    parameter WBTS   = 64,
     parameter DENT_W = 14
 ) (
     // S7 op fields
