@@ -22,6 +22,16 @@ def module_names(path):
     return names
 
 
+# The port names of a module's header
+def module_ports(path, module):
+    with open(path) as channel:
+        text = channel.read()
+    match = re.search(r"^\s*module\s+\\?" + re.escape(module) + r"\s*\(([^)]*)\)", text, re.M)
+    if not match:
+        return set()
+    return {word.strip().lstrip("\\") for word in match.group(1).split(",")}
+
+
 def base_name(name):
     return VARIANT_RE.sub("", name)
 
@@ -47,6 +57,23 @@ def strip_units(netlist, out_path, unit_modules):
                 out.write(line)
             if not keep and line.strip().startswith("endmodule"):
                 keep = True
+
+
+# A unit's own module, so that the checker reads only that part of the netlist
+def extract_module(netlist, out_path, module):
+    found = False
+    keep = False
+    with open(netlist) as source, open(out_path, "w") as out:
+        for line in source:
+            match = MODULE_RE.match(line)
+            if match:
+                keep = match.group(1).lstrip("\\") == module
+                found = found or keep
+            if keep:
+                out.write(line)
+                if line.strip().startswith("endmodule"):
+                    keep = False
+    return found
 
 
 def fill_job(template, values):
@@ -164,6 +191,11 @@ def main():
         if boxes:
             netlist_path = os.path.join(out_dir, tag + ".boxed.v")
             strip_units(args.netlist, netlist_path, set(unit_modules))
+        else:
+            netlist_path = os.path.join(out_dir, tag + ".netlist.v")
+            if not extract_module(args.netlist, netlist_path, module):
+                rows.append((module, "fail", time.time() - start, "module not found in the netlist"))
+                continue
 
         report = os.path.join(out_dir, tag + ".json")
         log = os.path.join(out_dir, tag + ".log")
@@ -182,6 +214,9 @@ def main():
                 "log": below_build(log),
             },
         )
+        # A unit without a clock, such as a stage of logic alone, names none.
+        if "clk" not in module_ports(args.elaborated, reference_top):
+            job = re.sub(r"^clock: .*\n", "", job, flags=re.M)
         # the candidate top is the module itself, which may be a variant
         job = job.replace("verilog_design2_top: '%s'" % reference_top, "verilog_design2_top: '%s'" % module)
         job_path = os.path.join(out_dir, tag + ".yaml")
