@@ -145,19 +145,20 @@ misses.
 |---|---|---|---|
 | Whole design, skewed build | no negative slack on the ideal-clock path reports | not met: -84 ps with 176 endpoints below zero (met by 9 ps under the layout estimate), 1,364,335 cells (295,189 registers). Worst from the holder index of a retry entry into the registered retry head, then from the tag RAM output into the S8 syndrome record (-64 ps), a slice's response FIFO into a port's read control (-52 ps) and the MSHR pass requests through the S0 op choice into the first IDF stage (-31 ps). Before the rework of S7 and S0 the same revision gave -74 ps with 5 endpoints below zero, the best figure so far | `make synth` |
 | Whole design, decoupled build | as above | not met: -267 ps with 221 endpoints below zero (met by 6 ps under the layout estimate), 1,429,359 cells (267,014 registers). Worst from a slice's response FIFO into a port's read control, then from the tag RAM output into the S8 ECC report record of the decoupled commit (-198 ps). The branch of the decoupled rework alone, without the shared-unit changes of the skewed rework, gave -130 ps with 65 endpoints below zero, the best figure so far, from -375 ps | `make synth-decoupled` |
-| One skewed slice at 128 KiB | as above | met: +107 ps, no endpoint below zero, 292,856 cells | `make synth-slice` |
-| One decoupled slice at 128 KiB | as above | not met: -3,595 ps at the reverse-pointer write data, which drives 16 register-file macros unbuffered at 128 rows, and -51 ps at worst elsewhere with 50 endpoints below zero, 323,368 cells | `make synth-slice-decoupled` |
+| One skewed slice at 128 KiB | as above | met on a06c5f0 with the units kept: +37 ps, no endpoint below zero, 300,629 cells (63,011 registers) | `make synth-slice` |
+| One decoupled slice at 128 KiB | as above | not met on a06c5f0 with the units kept: -82 ps with 2 endpoints below zero, both from the S7 op into the hold generation of the decoupled commit, 336,039 cells (63,621 registers). The reverse-pointer write (-3,595 ps before) now goes through the RAM wrapper's write stage, and no RAM write path is among the 400 worst endpoints | `make synth-slice-decoupled` |
 | Layout of one skewed slice at 128 KiB, both corners | every net routed, no router violation, setup and hold met at WC and BC | met: no router violation; WC setup +461 ps and hold +49 ps, BC setup +1,279 ps and hold +16 ps | `make pnr` |
+| Layout of one decoupled slice at 128 KiB, both corners | as above | not run to the end: stopped for time after global placement, on a flat netlist of an earlier form of the RAM write stage | `make pnr-decoupled` |
 | Routed slice against the synthesized slice | proof | proved | `make equiv-route` |
-| Synthesized slice against the RTL | proof | not proved: no answer after 1,800 s and after 5,400 s | `make equiv-synth` |
+| Synthesized slices against the RTL, unit by unit | every unit proved | met on a06c5f0: all 22 units of the skewed slice and all 24 of the decoupled one, then both slice tops with the units as boxes. The logic-only unit of the data checks was proved in a run of its own after a fix of the job (5fed1a4) | `make equiv-synth` |
 | One top-level test (`rnd`) on the synthesized netlist of the skewed top at 64 rows, from X | passes, every control output known after initialization | met: passed, 7,971 cycles checked, none unknown | `make gls` |
 
-The full-size skewed figures are of this revision's skewed build. The
-decoupled full-size figure is of this revision. The slice layout, its
-equivalence checks and the gate-level run were made on the RTL before the
-rework of S7 and S0 (the revision before it, whose slice synthesis gave
--143 ps on the ideal-clock reports), and have not been repeated on this
-revision.
+The full-size figures are of 1b00765. The slice synthesis figures and the
+unit-by-unit proofs are of a06c5f0, whose synthesis keeps the slice's units as
+modules. The skewed slice layout, its routed-netlist proof and the gate-level
+run were made on the RTL before the rework of S7 and S0 (whose slice synthesis
+gave -143 ps on the ideal-clock reports), and have not been repeated since.
+Synthesis, layout and equivalence are described in `syn/README.rst`.
 
 Verification outside CI:
 
@@ -174,7 +175,9 @@ and a reason each, in `dv/known_issues.list`. The main ones are:
 
 - both full-size builds miss the clock on their ideal-clock path reports
   (timing:synthesis, timing:synthesis-decoupled);
-- no synthesized netlist is proved equal to the RTL (check:equivalence);
+- the routed slice is proved equal to a synthesized netlist of an older
+  revision only, and the full-size design is not checked
+  (check:equivalence);
 - line and branch coverage has not been measured (check:coverage);
 - the decoupled formal proof does not run and the skewed one is bounded at 22
   cycles (formal:decoupled-front-end, formal:depth);
