@@ -165,8 +165,8 @@ module bslc_ram_1r1w #(
 
       // WRITE STAGE
       // Pad columns past WIDTH are written with zero. The stage registers load
-      // on every edge. They have no reset, because
-      // the row enables copy the caller's reset enable from the first edge on.
+      // on every edge and have no reset, because the row enables follow the
+      // caller's enable, which is reset, from the first edge on.
       wire [WRITE_GROUPS*WIDE_W-1:0] group_wdata;
       wire [WRITE_GROUPS*MACRO_ADDR_W-1:0] group_waddr;
 
