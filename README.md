@@ -151,13 +151,14 @@ misses.
 | Layout of one decoupled slice at 128 KiB, both corners | as above | not run to the end: stopped for time after global placement, on a flat netlist of an earlier form of the RAM write stage | `make pnr-decoupled` |
 | Routed slice against the synthesized slice | proof | proved | `make equiv-route` |
 | Synthesized slices against the RTL, unit by unit | every unit proved | met on a06c5f0: all 22 units of the skewed slice and all 24 of the decoupled one, then both slice tops with the units as boxes. The logic-only unit of the data checks was proved in a run of its own after a fix of the job (5fed1a4) | `make equiv-synth` |
-| One top-level test (`rnd`) on the synthesized netlist of the skewed top at 64 rows, from X | passes, every control output known after initialization | met: passed, 7,971 cycles checked, none unknown | `make gls` |
+| One top-level test (`rnd`) on the synthesized netlist of the skewed top at 64 rows, from X | passes, every control output known after initialization | met on f1b4fad: passed, 7,971 cycles checked, none unknown | `make gls` |
 
 The full-size figures are of 1b00765. The slice synthesis figures and the
 unit-by-unit proofs are of a06c5f0, whose synthesis keeps the slice's units as
-modules. The skewed slice layout, its routed-netlist proof and the gate-level
-run were made on the RTL before the rework of S7 and S0 (whose slice synthesis
-gave -143 ps on the ideal-clock reports), and have not been repeated since.
+modules. The gate-level run is of f1b4fad. The skewed slice layout and its
+routed-netlist proof were made on the RTL before the rework of S7 and S0
+(whose slice synthesis gave -143 ps on the ideal-clock reports), and have not
+been repeated since.
 Synthesis, layout and equivalence are described in `syn/README.rst`.
 
 Verification outside CI:
