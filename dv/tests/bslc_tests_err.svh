@@ -69,8 +69,10 @@ function automatic void err_stuck_read();
   if (err_stuck_state == ERR_FREE && off == 1) err_stuck_corr++;
   else err_stuck_uncorr++;
   if ((err_stuck_state == ERR_REPAIRED || off > 1) && err_stuck_intended[TE_VALID_BIT] &&
-      err_stuck_intended[TE_DIRTY_BIT])
+      err_stuck_intended[TE_DIRTY_BIT]) begin
     err_stuck_lost.push_back(err_stuck_intended[31:0]);
+    lost[la_of(err_stuck_slice, err_stuck_intended[31:0])] = 1;
+  end
   err_stuck_state = err_stuck_state == ERR_FREE ? ERR_REPAIRED : ERR_RETIRED;
 endfunction
 
@@ -175,6 +177,19 @@ function automatic void err_row_lines(int slice, int bank, int row, int count, r
   end
 endfunction
 
+// In the decoupled build a fill takes the skew with more invalid tags, so
+// lines that meet one row only of one skew seldom fill it. These lines have
+// the row in both skews, so their 24 tags fill and then churn.
+function automatic void err_both_skews(int slice, int row, int count, ref la_t lines[$]);
+  while (lines.size() < count) begin
+    la_t la;
+    la = rand_la(slice);
+    if (idf_row(slot_key[cur_slot], tag_of(la), 0, ROWS) == row &&
+        idf_row(slot_key[cur_slot], tag_of(la), DEC_WAYS, ROWS) == row)
+      lines.push_back(la);
+  end
+endfunction
+
 // Random traffic over lines that meet the stuck word, with the fault in place
 // for the whole of it. Every request must complete within its own bound, which
 // the per-request watchdog checks, and the walk at the end checks the arrays
@@ -190,7 +205,9 @@ task automatic err_stuck(string name, int bits, bit value);
   tag_word_t stuck;
   ecc_log_t e;
   bit [31:0] loss;
+  bit [31:0] loss_seen;
   bit [31:0] irqs;
+  bit clearing;
   s = ERR_SLICE;
   b = BUILD == 1 ? 0 : 5;
   r = $urandom_range(ROWS - 1);
@@ -203,7 +220,8 @@ task automatic err_stuck(string name, int bits, bit value);
   start_block();
   apb_wr(REG_IRQ_ENABLE, IRQ_ALL);
   set_backpressure(80);
-  err_row_lines(s, b, r, 32, hot);
+  if (BUILD == 1) err_both_skews(s, r, 32, hot);
+  else err_row_lines(s, b, r, 32, hot);
   foreach (hot[i]) pool.push_back(hot[i]);
   for (int i = 0; i < 96; i++) pool.push_back(rand_la(i % 2 == 0 ? s : -1));
   $display("%s: slice %0d bank %0d row %0d, mask %015x stuck at %0d, %0d lines meet the row",
@@ -217,13 +235,31 @@ task automatic err_stuck(string name, int bits, bit value);
   clear_ecc_log();
   err_stuck_on(s, b, r, mask, stuck);
   if (!$value$plusargs("OPS=%d", ops)) ops = 1500;
+
+  // Two stuck bits at 0 agree with an invalid entry, so after an invalidation
+  // the location is freed, and under the lost-data flag only full-line writes
+  // fill it again. The flag is cleared now and then, so that misses keep
+  // installing lines there.
+  loss_seen = 0;
+  clearing = bits == 2;
+  fork
+    while (clearing) begin
+      bit [31:0] v;
+      wait_cycles(200);
+      apb_rd(REG_LOSS, v);
+      loss_seen |= v;
+      if (v != 0) apb_wr(REG_LOSS, v);
+    end
+  join_none
   rnd_traffic(pool, ops);
   wait_idle();
+  clearing = 0;
+  wait_cycles(260);
   set_backpressure(100);
   err_read_log(e, loss, irqs);
+  loss_seen |= loss;
   err_stuck_off();
   err_ok.delete();
-  foreach (err_stuck_lost[i]) lost[la_of(s, err_stuck_lost[i])] = 1;
   $display("%s: %0d reads of the word, %0d with a bit off, %0d writes, table state %0d, %0d and %0d errors expected, %0d dirty lines lost; %s LOSS %x IRQ_STATUS %x",
            name, err_stuck_reads, err_stuck_reads_off, err_stuck_writes, err_stuck_state,
            err_stuck_corr, err_stuck_uncorr, err_stuck_lost.size(), ecc_str(e), loss, irqs);
@@ -241,10 +277,11 @@ task automatic err_stuck(string name, int bits, bit value);
   if (err_stuck_corr != 0 && !irqs[IRQ_ECC_CORR])
     fail($sformatf("%s: IRQ_STATUS %08x lacks ECC_CORR", name, irqs));
   if (err_stuck_uncorr != 0) begin
-    if (loss != (32'd1 << s)) fail($sformatf("%s: LOSS %08x, expected slice %0d alone", name, loss, s));
+    if (loss_seen != (32'd1 << s))
+      fail($sformatf("%s: LOSS read %08x, expected slice %0d alone", name, loss_seen, s));
     if (!irqs[IRQ_ECC_UNCORR]) fail($sformatf("%s: IRQ_STATUS %08x lacks ECC_UNCORR", name, irqs));
-  end else if (loss != 0) begin
-    fail($sformatf("%s: LOSS %08x without an uncorrectable error", name, loss));
+  end else if (loss_seen != 0) begin
+    fail($sformatf("%s: LOSS read %08x without an uncorrectable error", name, loss_seen));
   end
   apb_wr(REG_LOSS, loss);
   clear_ecc_log();
