@@ -312,10 +312,10 @@ localparam int ERR_MERGE_SLICE = 1;
 localparam int ERR_MERGE_WORD = 2;      // word 2 of beat 1: bytes 48 to 55 of the line
 localparam int ERR_MERGE_BEAT = 1;
 localparam int ERR_MERGE_LINES = 4;     // lines of a row written, all flipped in one half cycle
-// On the design that answered such writes at once, the flood held each destination pass 116 to
-// 153 cycles behind the AW of its line's write, and the write merged and was
-// answered 20 to 50 cycles ahead of the pass. A pass at least this far behind
-// the AW is taken as a merge before the source read.
+// On a design that answered such writes at once, the flood held each
+// destination pass 116 to 153 cycles behind the AW of its line's write, and
+// the write merged and was answered 20 to 50 cycles ahead of the pass. A pass
+// at least this far behind the AW is taken as a merge before the source read.
 localparam int ERR_MERGE_EARLY = 100;
 
 // tag writes of one slice, from the RAM models' write ports
