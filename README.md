@@ -84,7 +84,7 @@ make lint test elab
 | `make elab` | a whole-design read by synthesis that refuses latches, combinational loops, and undriven or multiply driven nets |
 | `make perf` | the performance measurements in `dv/perf.list` |
 | `make model` | the Murphi protocol models in `model/` (needs the `rumur` package, outside CI) |
-| `make verilator` | the top-level lines of both builds in Verilator, one model per file list and top (outside CI, slow to build) |
+| `make verilator` | the top-level lines of both builds in Verilator, one model per file list, top and test group (outside CI, slow to build) |
 | `make coverage` | line and branch coverage of `rtl/` from those Verilator runs, against 90%, with the exclusions in `dv/coverage/` (outside CI) |
 | `make formal` | the proofs at small sizes in `dv/formal/` (outside CI) |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/`, each applied to a copy of the tree and run against its test (outside CI) |
@@ -165,7 +165,7 @@ Verification outside CI:
 |---|---|---|---|
 | Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met on this revision: 30 of 30 caught, none waived | `make mutants` |
 | Formal proofs at small sizes | every proof passes | not met, on the RTL before the rework of S7 and S0: lock exclusivity and single residency in the skewed slice control hold to 22 cycles, and the commit-order queue keeps order (unbounded). The decoupled proof (pointer bijection) did not run, because the proof front end misread a function of the draw unit, which has been made automatic since but not run again | `make formal` |
-| Line and branch coverage of the RTL | 90% | not measured: the Verilator models of the full top did not finish building | `make coverage` |
+| Line and branch coverage of the RTL | 90% of lines and of branches in each build | not measured on the whole list, which has not run. A subset gives 94.4% lines and 92.0% branches in the skewed build (17 top-level lines of the core and maintenance groups and tb_fifo) and 85.1% and 78.4% in the decoupled build (3 core lines and tb_fifo), on the RTL of 1b00765. 48 of 85 cover points were reached (`dv/coverage/README.rst`) | `make coverage` with `COVERAGE_TESTS` |
 
 ## Known issues
 
