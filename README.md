@@ -71,34 +71,73 @@ one interrupt reports errors.
 
 ## Build and test
 
-The test command, which CI runs on a clean clone, is
+CI runs `.ci/run` on a clean clone, which installs what is missing and runs
 
 ```
 make lint test elab
+make mutants
 ```
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build, with the waivers in `rtl/lint/` |
-| `make test` | every test in `dv/tests.list` in the simulator, a check that the committed IDF vectors and register include files match their generators, and a check of the C register header against the specification's register map |
+| `make test` | every test in `dv/tests.list` (every unit test, and the top-level tests at 64 rows) in the simulator, a check that the committed IDF vectors and register include files match their generators, and a check of the C register header against the specification's register map |
 | `make elab` | a whole-design read by synthesis that refuses latches, combinational loops, and undriven or multiply driven nets |
-| `make perf` | the performance measurements in `dv/perf.list` |
+| `make perf` | the full-size performance measurements in `dv/perf.list` (outside CI) |
+| `make regress` | the lines of `dv/tests.list` and `dv/regress.list` (full-size, long and second-seed runs, and the decoupled copies of the tests that CI runs on one build), then `make perf`, with the counts passed and failed (outside CI) |
 | `make model` | the Murphi protocol models in `model/` (needs the `rumur` package, outside CI) |
 | `make verilator` | the top-level lines of both builds in Verilator, one model per file list and top (outside CI, slow to build) |
 | `make coverage` | line and branch coverage of `rtl/` from those Verilator runs, against 90%, with the exclusions in `dv/coverage/` (outside CI) |
 | `make formal` | the proofs at small sizes in `dv/formal/` (outside CI) |
-| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/`, each applied to a copy of the tree and run against its test (outside CI) |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/`, each applied to a copy of the tree and run against its test |
 | `make gls` | one top-level test on the synthesized netlist of a reduced top, from X, with a check that every control output is known (outside CI) |
 | `make synth`, `make synth-decoupled` | synthesis of the whole design in either build (outside CI) |
 | `make synth-slice`, `make synth-slice-decoupled` | synthesis of one 128 KiB slice in either build (outside CI) |
 | `make pnr`, `make equiv` | layout of the skewed 128 KiB slice, and the equivalence checks of its synthesized and routed netlists (outside CI) |
 
-Only `lint`, `test` and `elab` run in CI. `syn/README.rst`,
+Only `lint`, `test`, `elab` and `mutants` run in CI. `dv/README.rst`
+describes the test lists and the CI budget, and `syn/README.rst`,
 `dv/coverage/README.rst`, `dv/formal/README.rst`, `dv/mutants/README.rst`
 and `dv/gls/README.rst` describe the targets outside it.
 
 The tools behind these targets, their versions, and which tool runs each step
 are listed in `tools/README.rst`.
+
+### CI run time
+
+CI may run on a developer's machine with two cores and stops at two hours,
+so we hold the whole of `.ci/run` to 75 CPU minutes, user plus system as
+`time` reports it. The test runner prints the wall and CPU time of every test
+and their totals, and `make mutants` prints those of its runs.
+
+On revision e28ab79 a clean clone, run as
+`env HOME=$(mktemp -d) TEST_JOBS=2 bash -c 'time .ci/run'` on the shared
+8-core machine while other work kept its load average between 55 and 80,
+took 66 min 24 s of wall time and 63.7 CPU minutes (58.9 user,
+4.8 system). Its 174 tests took 51.3 CPU minutes, the 30 mutants
+9.9 (30 killed) and lint, elaboration and the checks of
+the generated files the other 2.4. Revision cfa2c17 moved five more
+lines to `make regress`, which took 10.7 CPU minutes of that run, so
+the 169 lines of the CI list took 40.6 and the whole command would
+take about 52.9 CPU minutes by the figures of that run. No clean
+clone of that revision was timed. On the loaded machine a top-level test took
+two to three times its CPU time in wall time.
+
+### Full regression
+
+`make regress` runs the 252 lines of `dv/tests.list` and `dv/regress.list`
+in one run, then the 12 lines of `make perf`. Together they hold the 205
+lines of the former test list, the second build of every top-level test that
+CI runs on one build (four tests cannot apply to the decoupled build, and the
+list says why), and the two reported-only streaming runs.
+
+No whole `make regress` run has been made on this revision. Of its lines,
+the 174 of the CI list of revision e28ab79 passed in the clean-clone run
+above, five of the long runs (`weights`, `mnt_rekey`, `mnt_rekey_dec`,
+`dec_le7`, `dec_rnd`) passed in an earlier clean-clone run of the same list
+with them in it, and `same_row_dec`, `split_burst_dec` and `pass_dec` passed
+before they joined the CI list. The other decoupled copies, the second seeds,
+the full-size lines and `make perf` were not run on this revision.
 
 ## Documents
 
@@ -112,8 +151,9 @@ are listed in `tools/README.rst`.
 ## Measured results
 
 The simulator figures come from the testbench against its memory model with a
-100-cycle read latency. They were printed by a run of the whole `make test`
-list on this revision (205 tests, every one passing), except the two
+100-cycle read latency. They were printed at revision 1b00765 by a run of the
+205 lines of the test list of that revision, which then held the full-size
+runs that are now in `make perf` (every one passing), except the two
 reported-only streaming runs at write latency 140 and with rekeying on, which
 only `make perf` holds and which were last run on an earlier revision. The
 performance tests fail when a target is missed.
@@ -159,11 +199,11 @@ rework of S7 and S0 (the revision before it, whose slice synthesis gave
 -143 ps on the ideal-clock reports), and have not been repeated on this
 revision.
 
-Verification outside CI:
+Verification beyond the tests (the mutants run in CI, the others outside it):
 
 | Check | Target | Result | Make target |
 |---|---|---|---|
-| Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met on this revision: 30 of 30 caught, none waived | `make mutants` |
+| Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met in the clean-clone CI run of e28ab79: 30 of 30 caught, none waived or proved | `make mutants` |
 | Formal proofs at small sizes | every proof passes | not met, on the RTL before the rework of S7 and S0: lock exclusivity and single residency in the skewed slice control hold to 22 cycles, and the commit-order queue keeps order (unbounded). The decoupled proof (pointer bijection) did not run, because the proof front end misread a function of the draw unit, which has been made automatic since but not run again | `make formal` |
 | Line and branch coverage of the RTL | 90% | not measured: the Verilator models of the full top did not finish building | `make coverage` |
 
@@ -178,5 +218,6 @@ and a reason each, in `dv/known_issues.list`. The main ones are:
 - line and branch coverage has not been measured (check:coverage);
 - the decoupled formal proof does not run and the skewed one is bounded at 22
   cycles (formal:decoupled-front-end, formal:depth);
-- CI runs only `make lint test elab`, above its ten-minute aim (ci:sign-off,
-  ci:time).
+- CI runs `make lint test elab` and `make mutants` but neither coverage nor
+  the proofs, above its ten-minute aim (ci:sign-off, ci:time), and measures
+  the performance targets only in the unit benches (ci:targets).
