@@ -628,7 +628,6 @@ function automatic bit [5:0] err_owner_word(bit valid, bit [3:0] part);
   return {^{valid, part}, valid, part};
 endfunction
 
-`ifdef BSLC_TB_OWNER_RECORD
 int err_owner_slice = -1;
 int err_owner_index;
 bit [5:0] err_owner_mask;
@@ -658,7 +657,6 @@ task automatic err_owner_flip(int slice, int bank, int row, bit [5:0] mask, outp
   word = err_owner_read;
   err_owner_slice = -1;
 endtask
-`endif
 
 task automatic err_occ(int part, output int n);
   bit [31:0] v;
@@ -692,11 +690,6 @@ endtask
 // resident line names another partition. The counters must stay equal to the
 // lines they count, which the walk at the end checks as well.
 task automatic err_owner(string name);
-`ifndef BSLC_TB_OWNER_RECORD
-  start_block();
-  fail($sformatf("%s: built without the owner-record backdoor (BSLC_TB_OWNER_RECORD)", name));
-  finish_test(name);
-`else
   la_t x;
   la_t hot[$];
   where_t w;
@@ -785,7 +778,6 @@ task automatic err_owner(string name);
   if (now != occ[4]) fail($sformatf("%s: PART_OCC[4] %0d after the eviction, expected %0d", name, now, occ[4]));
 
   finish_test(name);
-`endif
 endtask
 
 // DISPATCH
