@@ -293,15 +293,26 @@ module bslc_fv_sctl #(
   end
 
   // REACH
-  // Run by the cover proof, so that a pass of the bounded proof within the
-  // same depth is known to include MSHRs, retries and a rekey.
+  // The cover runs show that each state the lock, tracker and residency
+  // checks guard is reached within the depth of the proof.
+  wire [MSHRS-1:0] fv_mshr_busy = u_sctl.u_mshr.mshr_valid_q & u_sctl.u_mshr.mshr_install_q;
+  wire fv_mshr_pair_row = (&fv_mshr_busy) &&
+      (u_sctl.u_mshr.mshr_line_q[0] != u_sctl.u_mshr.mshr_line_q[1]) &&
+      (u_sctl.u_mshr.mshr_row_q[0] == u_sctl.u_mshr.mshr_row_q[1]);
+
   always_comb begin
     if (rst_n) begin
-      cover (u_sctl.u_mshr.mshr_valid_q != '0);
-      cover (&u_sctl.u_mshr.mshr_valid_q);
-      cover (u_sctl.sctl_retry_push_s8);
-      cover (u_sctl.sctl_take_replay);
-      cover (kc_trans_active);
+      c_mshr_pair_row : cover (fv_mshr_pair_row);
+      c_capture_takes : cover (u_sctl.u_reloc.cap_commit_s8 && u_sctl.u_reloc.cap_vec_s8 != '0);
+      c_move_commit : cover (u_sctl.u_reloc.move_commit_s8 && !u_sctl.u_reloc.move_fail_s8);
+`ifdef BSLC_DECOUPLED
+      c_motion_write : cover (u_sctl.u_reloc.motion_wr_s8);
+      c_capture_drop : cover (u_sctl.u_reloc.cap_abandon_s8);
+      c_evict_pass : cover (u_sctl.u_mshr.mshr_evict_done);
+      c_draw_held : cover (u_sctl.u_draw.cand_valid_q && u_sctl.u_draw.cand_held_c);
+`else
+      c_swap_write : cover (u_sctl.u_reloc.swap_wr_s8);
+`endif
     end
   end
 

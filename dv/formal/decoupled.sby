@@ -1,14 +1,16 @@
 [options]
 mode bmc
 multiclock off
-depth 22
-timeout 3600
+depth 24
+timeout 1800
 
 [engines]
 smtbmc --nopresat yices
 
 [script]
-read_slang -U SYNTHESIS -D FORMAL -f dv/formal/sctl_dec.f --top bslc_fv_sctl
+# The IDF cipher is replaced by the table of bslc_fv_idf_cipher.sv.
+exec -- grep -v bslc_idf_cipher.v rtl/bslc_decoupled.f > fv_rtl.f
+read_slang -U SYNTHESIS -D FORMAL -f fv_rtl.f -f dv/formal/sctl_dec.f --top bslc_fv_sctl
 hierarchy -top bslc_fv_sctl
 proc
 flatten
@@ -23,6 +25,7 @@ check -assert
 # Small memories as flops, which the solver takes faster than arrays.
 memory_map
 opt -fast
+setundef -anyseq
 
 [files]
 rtl rtl

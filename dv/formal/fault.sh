@@ -2,9 +2,9 @@
 # Applies a one-line fault to a copy of the design and runs one proof and,
 # if named, one test-list line on that copy.
 #   dv/formal/fault.sh FILE 'OLD TEXT' 'NEW TEXT' PROOF|- [TEST]
-# The copy is made in a new temporary folder, never in the worktree. A test
-# runs through SIM_TEMPLATE, as the test runner does (make formal-fault
-# sets it).
+# The copy is made in a new folder under build/fault (FAULT_DIR), never over
+# the sources. A test runs through SIM_TEMPLATE, as the test runner does
+# (make formal-fault sets it).
 set -u
 
 if [ $# -lt 4 ]; then
@@ -14,7 +14,9 @@ fi
 file=$1 old=$2 new=$3 proof=$4 test=${5:-}
 root=$(pwd)
 
-copy=$(mktemp -d -t bslc_fault.XXXXXX)
+mkdir -p "${FAULT_DIR:-build/fault}"
+copy=$(mktemp -d "${FAULT_DIR:-build/fault}"/copy.XXXXXX)
+copy=$(cd "$copy" && pwd)
 cp -r rtl dv scripts "$copy"/
 cd "$copy" || exit 2
 
@@ -57,6 +59,7 @@ if [ -n "$test" ]; then
   cmd=${cmd//\{top\}/$top}
   cmd=${cmd//\{seed\}/$seed}
   cmd=${cmd//\{args\}/$args}
+  cmd=${cmd//\{cache\}/$copy/cache}
   bash -c "$cmd" > test.log 2>&1
   test_rc=$?
   grep -m 3 -E "Error|error|FAILED|PASSED" test.log

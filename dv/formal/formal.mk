@@ -3,14 +3,15 @@ FORMAL_BUILD ?= $(BUILD_DIR)/formal
 FORMAL_JOBS  ?= 2
 SBY          ?= sby
 
-# One SymbiYosys file a proof: slice control of each build, the reach of the
-# skewed one, and the commit-order queue.
-FORMAL_PROOFS := skewed skewed-cover decoupled dopq
+# One SymbiYosys file a run: slice control of each build with the cover run
+# of the same depth, and the commit-order queue.
+FORMAL_PROOFS := skewed skewed-cover decoupled decoupled-cover dopq
 
 .PHONY: formal formal-run formal-fault $(addprefix formal-,$(FORMAL_PROOFS))
 
 # Every proof runs, and the target fails when any of them did not end in
-# PASS: a counterexample, an engine error, a time-out or no status at all.
+# PASS: a counterexample, an engine error, a time-out or no status at all. A
+# cover run passes only when it reaches every cover statement.
 # A model in which the front end found multiply driven nets is not the RTL,
 # so its proof fails too.
 formal:
@@ -41,9 +42,11 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 
 # ONE-LINE FAULT ON A COPY
 # make formal-fault FAULT_FILE=rtl/... FAULT_OLD='text' FAULT_NEW='text' FAULT_PROOF=skewed FAULT_TEST=rnd
+# The texts reach the script through the environment, so they may hold quotes.
 FAULT_PROOF ?= -
 FAULT_TEST  ?=
+export FAULT_FILE FAULT_OLD FAULT_NEW FAULT_PROOF FAULT_TEST
 
 formal-fault:
-	SIM_TEMPLATE='$(SIM_TEMPLATE)' dv/formal/fault.sh '$(FAULT_FILE)' '$(FAULT_OLD)' '$(FAULT_NEW)' \
-	  '$(FAULT_PROOF)' $(FAULT_TEST)
+	SIM_TEMPLATE='$(SIM_TEMPLATE)' dv/formal/fault.sh "$$FAULT_FILE" "$$FAULT_OLD" "$$FAULT_NEW" \
+	  "$$FAULT_PROOF" $$FAULT_TEST

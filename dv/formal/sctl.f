@@ -1,4 +1,4 @@
--f rtl/bslc_skewed.f
+dv/formal/bslc_fv_idf_cipher.sv
 dv/checkers/bslc_sctl_resid_chk.sv
 dv/checkers/bslc_sctl_excl_chk.sv
 dv/formal/bslc_fv_sctl.sv

@@ -1,0 +1,33 @@
+[options]
+mode cover
+multiclock off
+depth 24
+timeout 1800
+
+[engines]
+smtbmc yices
+
+[script]
+# The IDF cipher is replaced by the table of bslc_fv_idf_cipher.sv.
+exec -- grep -v bslc_idf_cipher.v rtl/bslc_decoupled.f > fv_rtl.f
+read_slang -U SYNTHESIS -D FORMAL -f fv_rtl.f -f dv/formal/sctl_dec.f --top bslc_fv_sctl
+hierarchy -top bslc_fv_sctl
+proc
+flatten
+
+# Every other undefined bit, the free probes among them, is a free input.
+setundef -anyseq
+prep -top bslc_fv_sctl
+
+# A multiply driven net means that the model is not the RTL.
+check -assert
+
+# Small memories as flops, which the solver takes faster than arrays.
+memory_map
+opt -fast
+setundef -anyseq
+
+[files]
+rtl rtl
+dv/checkers dv/checkers
+dv/formal dv/formal
