@@ -49,6 +49,10 @@ module bslc_sctl_resid_chk #(
 `ifdef FORMAL
   (* anyseq *) logic [LOC_W-1:0] probe_free;
   assign probe = probe_free;
+
+  // A location count that is not a power of two leaves probe values past
+  // the last location, which would read an undefined word.
+  always_comb assume (int'(probe_free) < LOCS);
 `else
   logic [LOC_W-1:0] probe_q;
   always_ff @(posedge clk or negedge rst_n) begin
