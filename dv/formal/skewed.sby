@@ -1,7 +1,7 @@
 [options]
 mode bmc
 multiclock off
-depth 24
+depth 25
 timeout 1800
 
 [engines]
