@@ -44,7 +44,15 @@ run_one() {
   local start=$SECONDS
   local rc
   local TIMEFORMAT='%3U %3S'
-  { time timeout "$limit" bash -c "$cmd" >"$log" 2>&1; } 2>"$out/$name.cpu"
+  # One core a run: the simulator's helper threads then share it instead of
+  # spreading over idle cores, which costs CPU time and gains no throughput
+  # when every core has a run of its own.
+  local pin=()
+  if [ -n "${TEST_CPUS:-}" ]; then
+    local cpus=($TEST_CPUS)
+    pin=(taskset -c "${cpus[$(((${TEST_SLOT:-0} + ${TEST_CPU_BASE:-0}) % ${#cpus[@]}))]}")
+  fi
+  { time "${pin[@]}" timeout "$limit" bash -c "$cmd" >"$log" 2>&1; } 2>"$out/$name.cpu"
   rc=$?
   local user sys
   read -r user sys <"$out/$name.cpu" || { user=0; sys=0; }
@@ -61,6 +69,18 @@ run_one() {
 export -f run_one
 export SIM_TEMPLATE SIM_RANDOM_INIT out limit cache
 
+# CORES
+# TEST_PIN=0 leaves the runs unpinned.
+TEST_CPUS=
+if [ "${TEST_PIN:-1}" = 1 ]; then
+  if ! command -v taskset >/dev/null 2>&1; then
+    echo "taskset is missing (util-linux); set TEST_PIN=0 to run unpinned"
+    exit 2
+  fi
+  TEST_CPUS=$(python3 -c 'import os; print(" ".join(str(c) for c in sorted(os.sched_getaffinity(0))))')
+fi
+export TEST_CPUS
+
 # SELECTED LINES
 selected="$out/selected.list"
 cat "$@" | grep -v '^\s*#' | grep -v '^\s*$' | grep -E "$filter" >"$selected"
@@ -73,7 +93,7 @@ fi
 # RUN
 rm -f "$out"/*.result "$out"/*.cpu
 start=$SECONDS
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$selected"
+xargs -P "$jobs" --process-slot-var=TEST_SLOT -L 1 bash -c 'run_one "$@"' _ <"$selected"
 wall=$((SECONDS - start))
 
 # SUMMARY

@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 COPIED = ["rtl", "dv", "scripts", "syn/macros"]
@@ -74,9 +75,20 @@ def apply_fault(tree, row):
     return None
 
 
+WORKER_SLOTS = {}
+WORKER_LOCK = threading.Lock()
+
+
+def worker_slot():
+    # each worker thread of the pool pins its runs to a core of its own
+    with WORKER_LOCK:
+        return WORKER_SLOTS.setdefault(threading.get_ident(), len(WORKER_SLOTS))
+
+
 def run_test(tree, test, out, limit):
     env = dict(os.environ)
     env.update(
+        TEST_CPU_BASE=str(worker_slot()),
         TEST_OUT=str(out),
         TEST_FILTER=f"^{re.escape(test)} ",
         TEST_JOBS="1",
