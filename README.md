@@ -53,9 +53,13 @@ one interrupt reports errors.
   relocation trackers, and a 32-entry retry structure that replays only
   conflicting requests.
 - (72,64) SECDED on the data array, refetch of clean lines with uncorrectable
-  errors, SLVERR and a poisoned-line table for dirty ones, and a per-slice
-  lost-data flag that answers misses with SLVERR when a lost dirty line
-  cannot be recorded.
+  errors (a failed refetch answers with memory's own code), SLVERR and a
+  poisoned-line table for dirty ones, and a per-slice lost-data flag that
+  answers misses with SLVERR when a lost dirty line cannot be recorded.
+- A tag repair table of four locations per slice, which retires a tag
+  location whose repair does not hold, so a stuck tag bit costs at most two
+  extra passes, and parity on the owner record of every tag location, which
+  is rebuilt from its tag entry when it fails.
 - Random victim selection from a keyed generator, preferring invalid ways,
   with per-partition caps.
 - Maintenance: clean, invalidate and clean-invalidate by address range, by
