@@ -634,6 +634,7 @@ bit [5:0] err_owner_mask;
 bit [5:0] err_owner_read;
 event err_owner_ev;
 
+`ifndef BSLC_TB_NETLIST
 for (genvar es = 0; es < SLICES; es++) begin : g_err_owner
   for (genvar eb = 0; eb < TAG_BANKS; eb++) begin : g_bank
     always @(err_owner_ev) begin
@@ -645,10 +646,14 @@ for (genvar es = 0; es < SLICES; es++) begin : g_err_owner
     end
   end
 end
+`endif
 
 // flip bits of one record, a zero mask only reads it
 task automatic err_owner_flip(int slice, int bank, int row, bit [5:0] mask, output bit [5:0] word);
   @(negedge clk);
+`ifdef BSLC_TB_NETLIST
+  fail("the owner-record backdoor is left out on the netlist");
+`endif
   err_owner_slice = slice;
   err_owner_index = bank * ROWS + row;
   err_owner_mask = mask;
