@@ -172,7 +172,7 @@ performance tests fail when a target is missed.
 | Relocation cost at one row per 64 accesses, against rekeying off | at most 3 points of 128 bytes/cycle | 1.50 points | -0.01 points | `make perf` (`perf_reloc`, `perf_reloc_dec`) |
 | Tag pipeline, slice-control read hits | one op per cycle | 0.899 ops/cycle, every lost cycle a RAW wait (461 of 4,447) | not measured | `make test` (`sctl_perf`) |
 | Data pipeline, read hits | one op per cycle | 0.998 ops/cycle | shared unit | `make test` (`sdat_perf_s1`) |
-| Protocol models | no error, no deadlock | no error; 636,402 and 481,758 states | the evict pass and data-entry locks have no model | `make model` |
+| Protocol models | no error, no deadlock | no error, no deadlock; 636,402 states (messages) and 400,182 (pipeline, with the registered replay head) | no error, no deadlock; 198,444 states (evict pass, data-entry locks, dropped captures, writes in place in motion) | `make model` |
 
 The decoupled figures at write latency 140 and with rekeying on came from
 `make perf`. The skewed ones came from `make test`, before those two runs
@@ -187,30 +187,33 @@ misses.
 
 | Run | Target | Result | Make target |
 |---|---|---|---|
-| Whole design, skewed build | no negative slack on the ideal-clock path reports | not met: -84 ps with 176 endpoints below zero (met by 9 ps under the layout estimate), 1,364,335 cells (295,189 registers). Worst from the holder index of a retry entry into the registered retry head, then from the tag RAM output into the S8 syndrome record (-64 ps), a slice's response FIFO into a port's read control (-52 ps) and the MSHR pass requests through the S0 op choice into the first IDF stage (-31 ps). Before the rework of S7 and S0 the same revision gave -74 ps with 5 endpoints below zero, the best figure so far | `make synth` |
-| Whole design, decoupled build | as above | not met: -267 ps with 221 endpoints below zero (met by 6 ps under the layout estimate), 1,429,359 cells (267,014 registers). Worst from a slice's response FIFO into a port's read control, then from the tag RAM output into the S8 ECC report record of the decoupled commit (-198 ps). The branch of the decoupled rework alone, without the shared-unit changes of the skewed rework, gave -130 ps with 65 endpoints below zero, the best figure so far, from -375 ps | `make synth-decoupled` |
-| One skewed slice at 128 KiB | as above | met on a06c5f0 with the units kept: +37 ps, no endpoint below zero, 300,629 cells (63,011 registers) | `make synth-slice` |
-| One decoupled slice at 128 KiB | as above | not met on a06c5f0 with the units kept: -82 ps with 2 endpoints below zero, both from the S7 op into the hold generation of the decoupled commit, 336,039 cells (63,621 registers). The reverse-pointer write (-3,595 ps before) now goes through the RAM wrapper's write stage, and no RAM write path is among the 400 worst endpoints | `make synth-slice-decoupled` |
-| Layout of one skewed slice at 128 KiB, both corners | every net routed, no router violation, setup and hold met at WC and BC | met: no router violation; WC setup +461 ps and hold +49 ps, BC setup +1,279 ps and hold +16 ps | `make pnr` |
-| Layout of one decoupled slice at 128 KiB, both corners | as above | not run to the end: stopped for time after global placement, on a flat netlist of an earlier form of the RAM write stage | `make pnr-decoupled` |
-| Routed slice against the synthesized slice | proof | proved | `make equiv-route` |
-| Synthesized slices against the RTL, unit by unit | every unit proved | met on a06c5f0: all 22 units of the skewed slice and all 24 of the decoupled one, then both slice tops with the units as boxes. The logic-only unit of the data checks was proved in a run of its own after a fix of the job (5fed1a4) | `make equiv-synth` |
-| One top-level test (`rnd`) on the synthesized netlist of the skewed top at 64 rows, from X | passes, every control output known after initialization | met on f1b4fad: passed, 7,971 cycles checked, none unknown | `make gls` |
+| Whole design, skewed build | no negative slack on the ideal-clock path reports | not met: -2.2 ps with 17 endpoints below zero (total -22.8 ps), 1,391,139 cells (298,550 registers), all from the S7 op into the S8 data-op record of the decision. The best figure so far, from -84 ps | `make synth` |
+| Whole design, decoupled build | as above | not met: -86.9 ps with 58 endpoints below zero (total -2,526 ps), 1,475,950 cells (276,172 registers). Worst from a writeback-tracker release through the S0 op choice into the first IDF stage, then from the tag RAM output into the write enables of the decoupled commit (-74 ps). The best figure so far, from -267 ps | `make synth-decoupled` |
+| One skewed slice at 128 KiB | as above | met: +72.7 ps, no endpoint below zero, 312,042 cells (65,620 registers) | `make synth-slice` |
+| One decoupled slice at 128 KiB | as above | not met: -100.5 ps with 2 endpoints below zero, both in the holder generation of the decoupled commit record, 351,938 cells (67,359 registers). The reverse-pointer write (-3,595 ps on 1b00765) now goes through the RAM wrapper's write stage and is not among the 400 worst endpoints | `make synth-slice-decoupled` |
+| Layout of one skewed slice at 128 KiB, both corners | every net routed, no router violation, setup and hold met at WC and BC | met: no router violation; WC setup +513.9 ps and hold +45.8 ps, BC setup +1,320.8 ps and hold +8.7 ps | `make pnr` |
+| Layout of one decoupled slice at 128 KiB, both corners | as above | met: no router violation; WC setup +483.5 ps and hold +26.7 ps, BC setup +1,349.2 ps and hold +1.7 ps | `make pnr-decoupled` |
+| Routed skewed slice against its synthesized netlist | proof | proved | `make equiv-route` |
+| Routed decoupled slice against its synthesized netlist | proof | proved | `make equiv-route-decoupled` |
+| Synthesized slices against the RTL, unit by unit | every unit proved | met: all 22 units of the skewed slice and all 24 of the decoupled one, then both slice tops with the units as boxes | `make equiv-synth` |
+| One top-level test (`rnd`) on the synthesized netlist of the skewed top at 64 rows, from X | passes, every control output known after initialization | met: passed, 8,004 cycles checked, none unknown | `make gls` |
 
-The full-size figures are of 1b00765. The slice synthesis figures and the
-unit-by-unit proofs are of a06c5f0, whose synthesis keeps the slice's units as
-modules. The gate-level run is of f1b4fad. The skewed slice layout and its
-routed-netlist proof were made on the RTL before the rework of S7 and S0
-(whose slice synthesis gave -143 ps on the ideal-clock reports), and have not
-been repeated since.
-Synthesis, layout and equivalence are described in `syn/README.rst`.
+Every figure of this table is of the RTL of revision 20d0f9f (the RTL of
+later revisions is the same), except `make gls`, which ran on 0c33a69
+because its testbench needed the owner-record backdoor left out of the
+netlist build. Synthesis keeps the slice's units as modules, and the
+layouts take those netlists. On 8 cores shared with other runs, `make pnr`
+took 32 minutes of wall time and 37 CPU minutes, `make pnr-decoupled` 40 and
+48, `make equiv-synth` 22 and 21 for both builds, and `make synth` and
+`make synth-decoupled` about 10 minutes each. Synthesis, layout and
+equivalence are described in `syn/README.rst`.
 
 Verification beyond the tests (the mutants run in CI, the others outside it):
 
 | Check | Target | Result | Make target |
 |---|---|---|---|
-| Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met in the clean-clone CI run of e28ab79: 30 of 30 caught, none waived or proved | `make mutants` |
-| Formal proofs at small sizes | every proof passes | not met, on the RTL before the rework of S7 and S0: lock exclusivity and single residency in the skewed slice control hold to 22 cycles, and the commit-order queue keeps order (unbounded). The decoupled proof (pointer bijection) did not run, because the proof front end misread a function of the draw unit, which has been made automatic since but not run again | `make formal` |
+| Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met in the clean-clone CI run of bbe4104: 30 of 30 caught, none waived or proved | `make mutants` |
+| Formal proofs at small sizes | every proof passes, bounded proofs at a depth whose cover run reaches every guarded state | not met, on the RTL of 1b00765 with the proof harness of this revision: the skewed proof passes to 25 cycles, but its cover run reaches two MSHRs on one row (step 23) and no row capture, destination pass or swap-entry write; the decoupled proof found no counterexample through step 20 and ended without an answer after 1,800 s; the commit-order queue keeps order (unbounded). Both planted lock faults are caught by the skewed proof and by `rnd` | `make formal` |
 | Line and branch coverage of the RTL | 90% of lines and of branches in each build | not measured on the whole list, which has not run. A subset gives 94.4% lines and 92.0% branches in the skewed build (17 top-level lines of the core and maintenance groups and tb_fifo) and 85.1% and 78.4% in the decoupled build (3 core lines and tb_fifo), on the RTL of 1b00765. 48 of 85 cover points were reached (`dv/coverage/README.rst`) | `make coverage` with `COVERAGE_TESTS` |
 
 ## Known issues
@@ -218,14 +221,17 @@ Verification beyond the tests (the mutants run in CI, the others outside it):
 Every known issue, missed target and feature not yet built is listed, a line
 and a reason each, in `dv/known_issues.list`. The main ones are:
 
-- both full-size builds miss the clock on their ideal-clock path reports
-  (timing:synthesis, timing:synthesis-decoupled);
-- the routed slice is proved equal to a synthesized netlist of an older
-  revision only, and the full-size design is not checked
-  (check:equivalence);
-- line and branch coverage has not been measured (check:coverage);
-- the decoupled formal proof does not run and the skewed one is bounded at 22
-  cycles (formal:decoupled-front-end, formal:depth);
+- both full-size builds and the decoupled 128 KiB slice miss the clock on
+  their ideal-clock path reports, by 2.2 ps, 86.9 ps and 100.5 ps
+  (timing:synthesis, timing:synthesis-decoupled, timing:slice-decoupled);
+- the full-size design is not checked for equivalence, only the 128 KiB
+  slices (check:equivalence);
+- line and branch coverage has been measured on a subset of the list only
+  (check:coverage), and 37 cover points were not reached by it (cover:*);
+- the bounded proofs do not reach a row capture, and the decoupled proof
+  ends without an answer (formal:depth, formal:decoupled-reach);
+- a tag fault that fails more than four locations of a slice, such as a
+  stuck column, is not bounded (ecc:tag-repair-capacity);
 - CI runs `make lint test elab` and `make mutants` but neither coverage nor
   the proofs, above its ten-minute aim (ci:sign-off, ci:time), and measures
   the performance targets only in the unit benches (ci:targets).
