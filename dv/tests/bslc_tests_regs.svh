@@ -502,9 +502,11 @@ task automatic t_regs_map();
   where_t w;
   apb_strict = 1;
   reg_map_build();
-  if (ROWS == 1024 && MSHRS == 64 && WBTS == 64 && reg_map[reg_find(REG_BUILD)].reset != 32'h204040A0)
-    fail($sformatf("the BUILD value of the full-size build is %08x, the specification gives 204040A0",
-                   reg_map[reg_find(REG_BUILD)].reset));
+  // the specification gives the skewed value, and DECOUPLED is bit 0
+  if (ROWS == 1024 && MSHRS == 64 && WBTS == 64 &&
+      reg_map[reg_find(REG_BUILD)].reset != (32'h204040A0 | 32'(dec_build)))
+    fail($sformatf("the BUILD value of the full-size build is %08x, the specification gives %08x",
+                   reg_map[reg_find(REG_BUILD)].reset, 32'h204040A0 | 32'(dec_build)));
   reset_block(600);
 
   // reset values before the first key, then after initialization
