@@ -111,37 +111,34 @@ are listed in `tools/README.rst`.
 
 CI may run on a developer's machine with two cores and stops at two hours,
 so we hold the whole of `.ci/run` to 75 CPU minutes, user plus system as
-`time` reports it. The test runner prints the wall and CPU time of every test
-and their totals, and `make mutants` prints those of its runs.
+`time` reports it. The test runner pins each run to one core and prints the
+wall and CPU time of every test and their totals, and `make mutants` prints
+those of its runs. Unpinned, the simulator's helper threads spread over idle
+cores and took two to three times the CPU time for the same runs.
 
-On revision e28ab79 a clean clone, run as
-`env HOME=$(mktemp -d) TEST_JOBS=2 bash -c 'time .ci/run'` on the shared
-8-core machine while other work kept its load average between 55 and 80,
-took 66 min 24 s of wall time and 63.7 CPU minutes (58.9 user,
-4.8 system). Its 174 tests took 51.3 CPU minutes, the 30 mutants
-9.9 (30 killed) and lint, elaboration and the checks of
-the generated files the other 2.4. Revision cfa2c17 moved five more
-lines to `make regress`, which took 10.7 CPU minutes of that run, so
-the 169 lines of the CI list took 40.6 and the whole command would
-take about 52.9 CPU minutes by the figures of that run. No clean
-clone of that revision was timed. On the loaded machine a top-level test took
-two to three times its CPU time in wall time.
+On revision b910efc a clean clone, run as
+`env HOME=$(mktemp -d) bash -c 'time .ci/run'` on an 8-core machine (8 test
+jobs) while a regression run took four other cores, took 12 min 43 s of wall
+time and 48.3 CPU minutes (45.9 user, 2.4 system). Its 189 tests passed in
+41.4 CPU minutes, the 30 mutants were all killed in 4.8, and lint,
+elaboration and the checks of the generated files took the rest. The CPU time
+of a run changes with the load of the machine, by up to half in the runs we
+made.
 
 ### Full regression
 
-`make regress` runs the 252 lines of `dv/tests.list` and `dv/regress.list`
-in one run, then the 12 lines of `make perf`. Together they hold the 205
-lines of the former test list, the second build of every top-level test that
-CI runs on one build (four tests cannot apply to the decoupled build, and the
-list says why), and the two reported-only streaming runs.
+`make regress` runs the lines of `dv/tests.list` and `dv/regress.list` in one
+run, then the lines of `make perf`. Together they hold the 205 lines of the
+former test list, the second build of every top-level test that CI runs on one
+build (six tests cannot apply to the decoupled build, and the list says why),
+the error-path tests and the two reported-only streaming runs.
 
-No whole `make regress` run has been made on this revision. Of its lines,
-the 174 of the CI list of revision e28ab79 passed in the clean-clone run
-above, five of the long runs (`weights`, `mnt_rekey`, `mnt_rekey_dec`,
-`dec_le7`, `dec_rnd`) passed in an earlier clean-clone run of the same list
-with them in it, and `same_row_dec`, `split_burst_dec` and `pass_dec` passed
-before they joined the CI list. The other decoupled copies, the second seeds,
-the full-size lines and `make perf` were not run on this revision.
+On revision bbe4104 (the RTL of 20d0f9f) a whole `make regress` gave
+REGRESS_COUNTS. Of the 269 test lines, 267 passed. `rekey_ce3_dec` failed its
+own reach check and is listed as a known issue. `regs_map_full_dec` failed
+because the test expected the skewed build's BUILD value. That test was fixed
+in 32a636b, where `regs_map`, `regs_map_dec`, `regs_map_full` and
+`regs_map_full_dec` pass. PERF_SENTENCE
 
 ## Documents
 
