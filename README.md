@@ -133,12 +133,15 @@ former test list, the second build of every top-level test that CI runs on one
 build (six tests cannot apply to the decoupled build, and the list says why),
 the error-path tests and the two reported-only streaming runs.
 
-On revision bbe4104 (the RTL of 20d0f9f) a whole `make regress` gave
-REGRESS_COUNTS. Of the 269 test lines, 267 passed. `rekey_ce3_dec` failed its
+On revision bbe4104 (the RTL of 20d0f9f) a whole `make regress` printed
+"regress: 278 passed, 2 failed, 1 known failing", in 50 minutes of wall time
+with four jobs and 143 CPU minutes. Of the 269 test lines, 267 passed. `rekey_ce3_dec` failed its
 own reach check and is listed as a known issue. `regs_map_full_dec` failed
 because the test expected the skewed build's BUILD value. That test was fixed
 in 32a636b, where `regs_map`, `regs_map_dec`, `regs_map_full` and
-`regs_map_full_dec` pass. PERF_SENTENCE
+`regs_map_full_dec` pass. Of the 12 lines of `make perf`, 11 passed, and
+`perf_stream_wlat140_dec`, a reported-only figure, missed the 85% it is also
+checked against, as listed.
 
 ## Documents
 
@@ -152,28 +155,22 @@ in 32a636b, where `regs_map`, `regs_map_dec`, `regs_map_full` and
 ## Measured results
 
 The simulator figures come from the testbench against its memory model with a
-100-cycle read latency. They were printed at revision 1b00765 by a run of the
-205 lines of the test list of that revision, which then held the full-size
-runs that are now in `make perf` (every one passing), except the two
-reported-only streaming runs at write latency 140 and with rekeying on, which
-only `make perf` holds and which were last run on an earlier revision. The
-performance tests fail when a target is missed.
+100-cycle read latency. They were printed by the `make perf` part of the
+whole `make regress` run of revision bbe4104 (the RTL of 20d0f9f), and the
+two pipeline figures by the clean-clone CI run of b910efc. The performance
+tests fail when a target is missed.
 
 | Figure | Target | Skewed | Decoupled | Make target |
 |---|---|---|---|---|
 | Unloaded read hit, AR handshake to first R beat | at most 24 cycles | 24 cycles | 24 cycles | `make perf` (`lat_rd_hit`, `lat_rd_hit_dec`) |
 | Read-hit bandwidth, four ports with 16 single-line reads outstanding, half-cache working set | at least 115.2 bytes/cycle (90% of 128) | 127.1 bytes/cycle | 127.7 bytes/cycle | `make perf` (`perf_rd_hit`, `perf_rd_hit_dec`) |
-| Streaming misses with dirty writebacks, least busy downstream R channel, rekeying off | at least 85% | 92.2% | 91.1% | `make perf` (`perf_stream`, `perf_stream_dec`) |
-| The same with a 140-cycle write latency (reported only) | none | 91.7% | 80.9% | `make perf` (`perf_stream_wlat140`, `perf_stream_wlat140_dec`) |
-| The same with rekeying on (reported only) | none | 77.8% | 93.9% | `make perf` (`perf_stream_rekey`, `perf_stream_rekey_dec`) |
-| Relocation cost at one row per 64 accesses, against rekeying off | at most 3 points of 128 bytes/cycle | 1.50 points | -0.01 points | `make perf` (`perf_reloc`, `perf_reloc_dec`) |
+| Streaming misses with dirty writebacks, least busy downstream R channel, rekeying off | at least 85% | 91.3% | 93.4% | `make perf` (`perf_stream`, `perf_stream_dec`) |
+| The same with a 140-cycle write latency (reported only) | none | 91.8% | 80.9% | `make perf` (`perf_stream_wlat140`, `perf_stream_wlat140_dec`) |
+| The same with rekeying on (reported only) | none | 78.3% | 92.8% | `make perf` (`perf_stream_rekey`, `perf_stream_rekey_dec`) |
+| Relocation cost at one row per 64 accesses, against rekeying off | at most 3 points of 128 bytes/cycle | 2.51 points | 0.15 points | `make perf` (`perf_reloc`, `perf_reloc_dec`) |
 | Tag pipeline, slice-control read hits | one op per cycle | 0.899 ops/cycle, every lost cycle a RAW wait (461 of 4,447) | not measured | `make test` (`sctl_perf`) |
 | Data pipeline, read hits | one op per cycle | 0.998 ops/cycle | shared unit | `make test` (`sdat_perf_s1`) |
 | Protocol models | no error, no deadlock | no error, no deadlock; 636,402 states (messages) and 400,182 (pipeline, with the registered replay head) | no error, no deadlock; 198,444 states (evict pass, data-entry locks, dropped captures, writes in place in motion) | `make model` |
-
-The decoupled figures at write latency 140 and with rekeying on came from
-`make perf`. The skewed ones came from `make test`, before those two runs
-moved to `make perf`.
 
 Synthesis and layout run outside CI, at the slow corner and 3.125 ns. Synthesis
 gives two figures. Its estimate of the layout (wires, clock tree and port
