@@ -959,6 +959,139 @@ task automatic t_rekey_ce2();
   finish_test("rekey_ce2");
 endtask
 
+// CE-3 IN THE DECOUPLED BUILD
+// The twelve ways of a skew share a row. A line of row p whose row in the other
+// skew is p + 1 has twelve candidates in the stopped row there, and eleven in
+// the other ways of its new-key row N in its own skew. At two thirds occupancy
+// both rows are seldom full, so before the key is offered the slice is given
+// lines of its own for a few rows p: lines whose rows are N and p + 1 fill
+// both rows, and then the line itself is installed at row p. Lines of row p
+// that could also take the free entry in row p + 1 are dropped. Installs draw
+// random data entries, so a row can lose a line to an evict pass, and the
+// trial loop then finds no trap there.
+localparam int RK_CE3_DEC_TRIALS = 7;
+
+function automatic void rk_dec_rows(bit [127:0] key, la_t la, output int row [2]);
+  bit [63:0] o;
+  o = idf_lane(key, 0, tag_of(la));
+  for (int k = 0; k < 2; k++) row[k] = int'(o[ROW_FIELD_W*k+:ROW_FIELD_W]) & (ROWS - 1);
+endfunction
+
+function automatic int rk_skew_valid(int slice, int skew, int row);
+  int n;
+  n = 0;
+  for (int w = 0; w < DEC_WAYS; w++) if (tag_img[slice][DEC_WAYS*skew+w][row][38]) n++;
+  return n;
+endfunction
+
+task automatic rk_ce3_dec_prepare(int slice, bit [127:0] key);
+  int p [RK_CE3_DEC_TRIALS];
+  int own [RK_CE3_DEC_TRIALS];         // skew of the line, the stopped row is in the other
+  int new_row [RK_CE3_DEC_TRIALS];
+  la_t line [RK_CE3_DEC_TRIALS];
+  bit have [RK_CE3_DEC_TRIALS];
+  la_t fill [RK_CE3_DEC_TRIALS][$];
+  int need [RK_CE3_DEC_TRIALS];
+  bit taken [2][int];
+  int tries;
+  int ready;
+  tag_word_t empty;
+
+  snapshot();
+  empty = rk_invalid_word();
+  for (int k = 0; k < RK_CE3_DEC_TRIALS; k++) begin
+    p[k] = 3 + 8 * k;
+    have[k] = 0;
+    for (int j = 0; j < 2; j++) begin
+      taken[j][p[k]] = 1;
+      taken[j][p[k] + 1] = 1;
+    end
+  end
+
+  // the lines, then the fillers of their two rows
+  tries = 0;
+  ready = 0;
+  while (ready < RK_CE3_DEC_TRIALS && tries < 400000) begin
+    la_t la;
+    int r [2];
+    bit used;
+    where_t w;
+    la = rand_la(slice);
+    tries++;
+    rk_dec_rows(slot_key[cur_slot], la, r);
+    used = 0;
+    for (int k = 0; k < RK_CE3_DEC_TRIALS && !used; k++) begin
+      if (!have[k]) begin
+        for (int a = 0; a < 2 && !used; a++) begin
+          int n;
+          if (r[a] != p[k] || r[1-a] != p[k] + 1) continue;
+          n = idf_row(key, tag_of(la), DEC_WAYS * a, ROWS);
+          w = find_line(la);
+          if (n <= p[k] + 1 || taken[a].exists(n) || w.found) continue;
+          used = 1;
+          have[k] = 1;
+          own[k] = a;
+          new_row[k] = n;
+          line[k] = la;
+          taken[a][n] = 1;
+          need[k] = 2 * DEC_WAYS + 4 - rk_skew_valid(slice, 1 - a, p[k] + 1) -
+                    rk_skew_valid(slice, a, n);
+          if (need[k] <= 0) ready++;
+        end
+      end else if (need[k] > 0 && r[own[k]] == new_row[k] && r[1-own[k]] == p[k] + 1) begin
+        w = find_line(la);
+        if (w.found) continue;
+        used = 1;
+        fill[k].push_back(la);
+        need[k]--;
+        if (need[k] == 0) ready++;
+      end
+    end
+  end
+  $display("rekey_ce3: %0d of %0d decoupled traps prepared from %0d lines tried", ready,
+           RK_CE3_DEC_TRIALS, tries);
+  for (int k = 0; k < RK_CE3_DEC_TRIALS; k++) if (have[k]) install_clean(fill[k]);
+  wait_idle();
+
+  // each line into its row p, which gets a free entry for it
+  snapshot();
+  for (int k = 0; k < RK_CE3_DEC_TRIALS; k++) begin
+    bit free_way;
+    if (!have[k]) continue;
+    free_way = 0;
+    for (int w = 0; w < DEC_WAYS; w++)
+      if (!tag_img[slice][DEC_WAYS*own[k]+w][p[k]][38]) free_way = 1;
+    if (!free_way) write_tag(slice, DEC_WAYS * own[k], p[k], empty);
+    void'(rd(k % PORTS, 8'(k), pa_of(line[k]), 1));
+  end
+  wait_idle();
+
+  // no other line of row p may take the free entry in row p + 1
+  snapshot();
+  for (int k = 0; k < RK_CE3_DEC_TRIALS; k++) begin
+    if (!have[k]) continue;
+    for (int b = 0; b < loop_banks; b++) begin
+      bit [31:0] tag;
+      int r [2];
+      int stop;
+      if (!tag_img[slice][b][p[k]][38] || tag_img[slice][b][p[k]][36] != cur_slot) continue;
+      tag = tag_img[slice][b][p[k]][31:0];
+      if (tag == tag_of(line[k])) continue;
+      stop = 1 - own[k];
+      if (b / DEC_WAYS == stop) begin
+        if (idf_row(key, tag, DEC_WAYS * stop, ROWS) == p[k] + 1)
+          write_tag(slice, b, p[k], empty);
+      end else begin
+        rk_dec_rows(slot_key[cur_slot], la_of(slice, tag), r);
+        if (r[stop] == p[k] + 1) write_tag(slice, b, p[k], empty);
+      end
+    end
+    $display("rekey_ce3: trap at row %0d, skew %0d, new-key row %0d, %0d and %0d of %0d ways valid",
+             p[k], own[k], new_row[k], rk_skew_valid(slice, 1 - own[k], p[k] + 1),
+             rk_skew_valid(slice, own[k], new_row[k]), DEC_WAYS);
+  end
+endtask
+
 // CE-3: THE ONLY FREE CANDIDATE OF A MOVING LINE IS IN THE NEXT, STOPPED ROW
 // Two rows are owed at once, so the next row is stopped while this row moves.
 // The line must take the free entry there, and is captured again with that row.
@@ -967,12 +1100,15 @@ task automatic t_rekey_ce3();
   int trapped;
   int placed;
   tag_word_t empty;
+  bit [127:0] key;
   slice = 3;
   start_block();
   check_occupancy = 0;
   rk_setup(1);
   rk_fill(slice, 3 * BANKS * ROWS, 0);
-  rk_start({$urandom, $urandom, $urandom, $urandom});
+  key = {$urandom, $urandom, $urandom, $urandom};
+  if (BUILD == 1) rk_ce3_dec_prepare(slice, key);
+  rk_start(key);
   trapped = 0;
   placed = 0;
   for (int t = 0; t < 60 && trapped < 8 && reloc_ptr[slice] < ROWS - 2; t++) begin
