@@ -33,11 +33,200 @@ task automatic t_reach_period();
   finish_test("reach_period");
 endtask
 
+// RETRY HOLDERS OF RELOCATION IN THE DECOUPLED BUILD
+// Twelve ways of a skew share a row, so a line whose rows are the same in both
+// skews has all 24 candidates in one row index. Before the key is offered, row
+// r is filled in both skews, and misses y are found whose new-key rows are r
+// in both skews. Moves of earlier rows can replace lines of r, so at pointer
+// r - 1 those are dropped and the row is filled again. Rows r - 1 and r are
+// then owed at once, so once the pointer steps to r the row is stopped for
+// demand fills until its capture, which comes at least 28 cycles later. The
+// first misses arrive early in that window and wait for the stopped row. The
+// others are sent a few cycles apart towards its end, so that some reach the
+// lock compare just after the capture has handed all 24 entries of r to
+// trackers and before the first line has moved, when every candidate is held
+// by a busy tracker. No miss may fetch before that move, and each is then
+// placed in r.
+localparam int REACH_DEC_ROW = 56;
+localparam int REACH_DEC_STOPPED = 2;      // misses sent as the pointer steps to r
+localparam int REACH_DEC_MISSES = 9;
+localparam int REACH_DEC_LATE_FIRST = 18;  // the others from this many cycles after the step
+localparam int REACH_DEC_LATE_STEP = 3;
+localparam int REACH_DEC_NEAR = 12;        // cycles before the capture that count as just before it
+
+// a fresh line of the slice whose rows under key are row in both skews, and
+// whose rows under other are at most below, or are not row when below is negative
+function automatic la_t reach_dec_line(int slice, bit [127:0] key, int row, bit [127:0] other,
+                                       int below, output bit found);
+  found = 0;
+  for (int i = 0; i < 400000; i++) begin
+    la_t la;
+    int r [2];
+    int o [2];
+    where_t w;
+    la = rand_la(slice);
+    rk_dec_rows(key, la, r);
+    if (r[0] != row || r[1] != row) continue;
+    rk_dec_rows(other, la, o);
+    if (below >= 0 && (o[0] > below || o[1] > below)) continue;
+    if (below < 0 && (o[0] == row || o[1] == row)) continue;
+    w = find_line(la);
+    if (w.found) continue;
+    found = 1;
+    return la;
+  end
+  return '0;
+endfunction
+
+task automatic t_reach_dec_holders();
+  int slice;
+  int r;
+  bit [127:0] key;
+  la_t y[$];
+  int sy[$];
+  bit ok;
+  int captured;
+  int after_move;
+  int near;
+  longint unsigned t_step;
+  longint unsigned t_cap;
+  longint unsigned t_move;
+  where_t w;
+  dec_only("reach_dec_holders");
+  slice = 2;
+  r = REACH_DEC_ROW;
+  start_block();
+  dn_log_en = 1;
+  rk_setup(1);
+  rk_fill(slice, BANKS * ROWS, 0);
+  key = {$urandom, $urandom, $urandom, $urandom};
+
+  // row r full in both skews, with lines that leave it under the new key
+  for (int round = 0; round < 10; round++) begin
+    la_t more[$];
+    int gap;
+    snapshot();
+    gap = 2 * DEC_WAYS - dec_row_valid(slice, r);
+    if (gap == 0) break;
+    for (int i = 0; i < gap + 2; i++) begin
+      la_t la;
+      la = reach_dec_line(slice, slot_key[cur_slot], r, key, -1, ok);
+      if (ok) more.push_back(la);
+    end
+    install_clean(more);
+    wait_idle();
+  end
+  snapshot();
+  $display("reach_dec_holders: row %0d holds %0d lines after the fill", r, dec_row_valid(slice, r));
+
+  // the misses, whose rows under the current key are at most r
+  while (y.size() < REACH_DEC_MISSES) begin
+    la_t la;
+    la = reach_dec_line(slice, key, r, slot_key[cur_slot], r, ok);
+    if (!ok) begin
+      fail("no line found for the misses");
+      break;
+    end
+    if (!(la inside {y})) y.push_back(la);
+  end
+
+  rk_start(key);
+  rk_advance(1 << slice, r - 1, 1);
+
+  // a move can replace a line of the full row r, so those are dropped and r filled again
+  check_occupancy = 0;
+  apb_wr(RK_RELOC_PERIOD, 32'd64);
+  for (int round = 0; round < 4; round++) begin
+    la_t more[$];
+    tag_word_t empty;
+    int gap;
+    snapshot();
+    empty = rk_invalid_word();
+    gap = 0;
+    for (int b = 0; b < loop_banks; b++) begin
+      if (tag_img[slice][b][r][38] && tag_img[slice][b][r][36] == cur_slot) continue;
+      if (tag_img[slice][b][r][38] && tag_img[slice][b][r][37])
+        fail($sformatf("dirty line in bank %0d row %0d", b, r));
+      if (tag_img[slice][b][r][38]) write_tag(slice, b, r, empty);
+      gap++;
+    end
+    if (gap == 0) break;
+    for (int i = 0; i < gap; i++) begin
+      la_t la;
+      la = reach_dec_line(slice, slot_key[cur_slot], r, key, -1, ok);
+      if (ok && !(la inside {y})) more.push_back(la);
+    end
+    install_clean(more);
+    wait_idle();
+  end
+  apb_wr(RK_RELOC_PERIOD, 32'd1);
+  wait_reloc_quiet();
+  if (reloc_ptr[slice] != r - 1)
+    fail($sformatf("pointer %0d after the fill of row %0d, expected %0d", reloc_ptr[slice], r,
+                   r - 1));
+  snapshot();
+  captured = 0;
+  for (int b = 0; b < loop_banks; b++)
+    if (tag_img[slice][b][r][38] && tag_img[slice][b][r][36] == cur_slot) captured++;
+  if (captured != 2 * DEC_WAYS)
+    fail($sformatf("%0d old-key lines in row %0d before its capture, expected %0d", captured, r,
+                   2 * DEC_WAYS));
+
+  // r - 1 and r owed at once, the misses while r is stopped
+  watch_tags(slice, r, r);
+  rk_pace(slice, 2);
+  t_step = cycle;
+  while (reloc_ptr[slice] < r && cycle < t_step + 2000) @(posedge clk);
+  t_step = cycle;
+  for (int i = 0; i < y.size(); i++) begin
+    if (i >= REACH_DEC_STOPPED)
+      while (cycle < t_step + REACH_DEC_LATE_FIRST + REACH_DEC_LATE_STEP * (i - REACH_DEC_STOPPED) &&
+             reloc_ptr[slice] == r)
+        @(posedge clk);
+    sy.push_back(rd(i % PORTS, 8'h02 + 8'(i / PORTS), pa_of(y[i]), 1));
+  end
+  while (reloc_ptr[slice] == r && cycle < t_step + 4000) @(posedge clk);
+  t_cap = cycle;
+  if (reloc_ptr[slice] <= r) fail($sformatf("row %0d not captured", r));
+  foreach (sy[i]) wait_txn(sy[i], 5000);
+  wait_reloc_quiet();
+  watch_slice = -1;
+  t_move = 0;
+  foreach (tag_events[e])
+    if (tag_events[e].t > t_cap && t_move == 0) t_move = tag_events[e].t;
+
+  // every miss waited through the capture and for the first move
+  snapshot();
+  after_move = 0;
+  near = 0;
+  foreach (y[i]) begin
+    int iy;
+    expect_resp(sy[i], OKAY);
+    iy = find_dn_line(0, y[i], 0);
+    $display("reach_dec_holders: miss %09x accepted at %0d, fetched at %0d", y[i],
+             txn[sy[i]].t_addr, iy < 0 ? 0 : dn_log[iy].t);
+    if (iy < 0 || t_move == 0 || dn_log[iy].t < t_move)
+      fail($sformatf("miss %09x fetched before any line of row %0d had moved", y[i], r));
+    else after_move++;
+    if (txn[sy[i]].t_addr + REACH_DEC_NEAR >= t_cap && txn[sy[i]].t_addr <= t_cap) near++;
+    w = find_line(y[i]);
+    if (!w.found || w.row != r) fail($sformatf("miss %09x not placed in row %0d", y[i], r));
+  end
+  $display("reach_dec_holders: row %0d stopped at %0d, captured at %0d, first move at %0d, %0d of %0d misses fetched after it, %0d accepted just before the capture",
+           r, t_step, t_cap, t_move, after_move, y.size(), near);
+  if (near == 0)
+    fail($sformatf("no miss was accepted within %0d cycles before the capture", REACH_DEC_NEAR));
+
+  rk_finish(1);
+  finish_test("reach_dec_holders");
+endtask
+
 // DISPATCH
 task automatic run_test_reach(string name, output bit found);
   found = 1;
   case (name)
     "reach_period": t_reach_period();
+    "reach_dec_holders": t_reach_dec_holders();
     default: found = 0;
   endcase
 endtask
