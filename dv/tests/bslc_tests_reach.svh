@@ -221,12 +221,175 @@ task automatic t_reach_dec_holders();
   finish_test("reach_dec_holders");
 endtask
 
+// EVERY CANDIDATE HELD, SKEWED BUILD
+// A miss whose fill memory holds back locks the location it installs, and a
+// miss is steered into one location of a full slice by making it the only free
+// candidate it has. Misses z lock the 16 candidates of a line y this way, and
+// a read of y must then wait without a fetch until their fills are let go,
+// and take one of those locations. In a transition, misses z' lock every candidate
+// that the line l at bank 0 row 0 has once the pointer has passed row 0, so
+// the destination pass of l finds none and goes again. A read of l waits for
+// the move, l must stay at its source while the fills are held, and move once
+// they are let go, and the transition must end.
+localparam int REACH_HELD_WAIT = 300;    // cycles a request is watched while every candidate is held
+localparam int REACH_HELD_LIMIT = 2000;  // cycles it may take once a fill is let go
+
+// steer a fresh miss of the slice into bank b, row row of a full slice, its fill held
+task automatic reach_steer(int slice, int b, int row, bit avoid [int], tag_word_t empty,
+                           output la_t la, output bit ok);
+  where_t w;
+  int ix;
+  ok = 0;
+  for (int i = 0; i < 40000 && !ok; i++) begin
+    la = rand_la(slice);
+    if (idf_row(slot_key[cur_slot], tag_of(la), b, ROWS) != row) continue;
+    w = find_line(la);
+    if (w.found) continue;
+    ok = 1;
+    for (int k = 0; k < loop_banks; k++)
+      if (k != b && avoid.exists(k * ROWS + idf_row(slot_key[cur_slot], tag_of(la), k, ROWS)))
+        ok = 0;
+  end
+  if (!ok) begin
+    fail($sformatf("no line found to hold bank %0d row %0d", b, row));
+    return;
+  end
+  if (!tag_img[slice][b][row][38] || tag_img[slice][b][row][37])
+    fail($sformatf("bank %0d row %0d does not hold a clean line", b, row));
+  write_tag(slice, b, row, empty);
+  dn_rd_hold[la] = 1;
+  void'(rd(b % PORTS, 8'h10 + 8'(b), pa_of(la), 1));
+  wait_dn_line(0, la, 0, ix);
+  snapshot();
+  w = find_line(la);
+  if (!w.found || w.bank != b || w.row != row)
+    fail($sformatf("miss %09x at bank %0d row %0d, aimed at bank %0d row %0d", la, w.bank, w.row,
+                   b, row));
+endtask
+
+task automatic t_reach_all_held();
+  int slice;
+  bit [127:0] key;
+  la_t y;
+  la_t l;
+  la_t z[$];
+  int yrow [int];
+  int lrow [int];
+  bit avoid [int];
+  int sy;
+  int sl;
+  bit ok;
+  tag_word_t empty;
+  longint unsigned t_free;
+  where_t w;
+  if (BUILD == 1) begin
+    $display("TEST FAILED reach_all_held: this test needs the skewed build");
+    $finish;
+  end
+  slice = 1;
+  start_block();
+  dn_log_en = 1;
+  check_occupancy = 0;
+  rk_setup(64);
+  rk_fill(slice, 3 * BANKS * ROWS, 0);
+  key = {$urandom, $urandom, $urandom, $urandom};
+  snapshot();
+  empty = rk_invalid_word();
+
+  // y and l, their candidates apart and out of rows 0 and 1
+  l = la_of(slice, tag_img[slice][0][0][31:0]);
+  for (int b = 1; b < loop_banks; b++) begin
+    lrow[b] = idf_row(slot_key[cur_slot], tag_of(l), b, ROWS);
+    if (lrow[b] == 0) lrow[b] = idf_row(key, tag_of(l), b, ROWS);
+  end
+  ok = 0;
+  for (int i = 0; i < 100000 && !ok; i++) begin
+    y = rand_la(slice);
+    w = find_line(y);
+    ok = !w.found;
+    for (int b = 0; b < loop_banks; b++) begin
+      yrow[b] = idf_row(slot_key[cur_slot], tag_of(y), b, ROWS);
+      if (yrow[b] <= 1 || (b > 0 && (lrow[b] <= 1 || lrow[b] == yrow[b]))) ok = 0;
+    end
+  end
+  if (!ok) fail("no line found for y");
+  for (int b = 0; b < loop_banks; b++) begin
+    avoid[b * ROWS + yrow[b]] = 1;
+    if (b > 0) avoid[b * ROWS + lrow[b]] = 1;
+  end
+  avoid[0] = 1;
+
+  // all 16 candidates of y held
+  for (int b = 0; b < loop_banks && ok; b++) begin
+    la_t la;
+    reach_steer(slice, b, yrow[b], avoid, empty, la, ok);
+    z.push_back(la);
+  end
+  sy = rd(3, 8'h03, pa_of(y), 1);
+  while (!txn[sy].accepted) @(posedge clk);
+  wait_cycles(REACH_HELD_WAIT);
+  if (txn[sy].done || find_dn_line(0, y, 0) >= 0)
+    fail($sformatf("y %09x fetched while all its candidates were held", y));
+  release_holds();
+  t_free = cycle;
+  while (!txn[sy].done && cycle < t_free + REACH_HELD_LIMIT) @(posedge clk);
+  expect_resp(sy, OKAY);
+  if (!txn[sy].done) fail($sformatf("y %09x not done after the fills were let go", y));
+  wait_idle();
+  snapshot();
+  w = find_line(y);
+  if (!w.found || w.row != yrow[w.bank])
+    fail($sformatf("y %09x at bank %0d row %0d, not one of its candidates", y, w.bank, w.row));
+
+  // every candidate of l held, so its destination pass finds none
+  snapshot();
+  empty = rk_invalid_word();
+  z.delete();
+  for (int b = 1; b < loop_banks && ok; b++) begin
+    la_t la;
+    reach_steer(slice, b, lrow[b], avoid, empty, la, ok);
+    z.push_back(la);
+  end
+  rk_start(key);
+  rk_pace(slice, rk_need(slice, 1));
+  t_free = cycle;
+  while (reloc_ptr[slice] == 0 && cycle < t_free + 5000) @(posedge clk);
+  if (reloc_ptr[slice] == 0) fail("row 0 not captured");
+  sl = rd(3, 8'h04, pa_of(l), 1);
+  wait_cycles(REACH_HELD_WAIT);
+  snapshot();
+  w = find_line(l);
+  if (!w.found || w.bank != 0 || w.row != 0)
+    fail($sformatf("l %09x left its source while every candidate was held", l));
+  if (txn[sl].done) fail($sformatf("read of l %09x answered while l was in motion", l));
+  release_holds();
+  t_free = cycle;
+  while (!txn[sl].done && cycle < t_free + REACH_HELD_LIMIT) @(posedge clk);
+  expect_resp(sl, OKAY);
+  if (!txn[sl].done) fail($sformatf("read of l %09x not done after the fills were let go", l));
+  wait_reloc_quiet();
+  snapshot();
+  w = find_line(l);
+  if (w.found && w.bank == 0 && w.row == 0 && w.epoch == cur_slot)
+    fail($sformatf("l %09x still at its source after the fills were let go", l));
+  $display("reach_all_held: y waited at %0d held candidates, l stayed %0d cycles with none free",
+           loop_banks, REACH_HELD_WAIT);
+
+  apb_wr(RK_RELOC_PERIOD, 32'd1);
+  rk_finish(1);
+  wait_cycles(20);
+  rk_check_regs("after the transition");
+  if (epochs_done != 1) fail($sformatf("%0d transitions finished, expected 1", epochs_done));
+  finish_test("reach_all_held");
+endtask
+
 // DISPATCH
 task automatic run_test_reach(string name, output bit found);
   found = 1;
   case (name)
     "reach_period": t_reach_period();
     "reach_dec_holders": t_reach_dec_holders();
+    "reach_all_held": t_reach_all_held();
     default: found = 0;
   endcase
 endtask
