@@ -383,6 +383,154 @@ task automatic t_reach_all_held();
   finish_test("reach_all_held");
 endtask
 
+// A MOVE EVICTS A DIRTY LINE, WHICH IS WRITTEN WHILE ITS WRITEBACK LEAVES
+// Decoupled build. A destination pass takes a free tag when its two rows have
+// one and replaces a valid line otherwise. Before the key is offered, row r is
+// filled in both skews, the lines added dirty, and lines l are installed in
+// earlier rows whose candidates once moved are row r in both skews. Memory
+// holds back the B of every dirty line of r. Each move of an l then replaces a
+// line of r, and a dirty one is written back. As soon as such a writeback
+// appears downstream, the line is written in part. The write must be
+// answered OKAY, the model checks every later read and the walk at the end
+// checks memory, and at least one write must reach the slice before the B of
+// its line.
+localparam int REACH_EVICT_ROW = 40;
+localparam int REACH_EVICT_MOVERS = 4;
+localparam int REACH_EVICT_B = 300;      // cycles the B of a dirty line of row r is held back
+
+task automatic t_reach_dec_evict_pw();
+  int slice;
+  int r;
+  bit [127:0] key;
+  la_t movers[$];
+  la_t row_lines[$];
+  bit in_row [la_t];
+  la_t victims[$];
+  int victim_write[$];
+  bit seen_victim [la_t];
+  int seen;
+  int b_start;
+  int proven;
+  bit ok;
+  slice = 0;
+  r = REACH_EVICT_ROW;
+  dec_only("reach_dec_evict_pw");
+  start_block();
+  dn_log_en = 1;
+  rk_setup(1);
+  rk_fill(slice, BANKS * ROWS, 0);
+  key = {$urandom, $urandom, $urandom, $urandom};
+
+  // row r full, the lines added dirty and leaving it under the new key
+  for (int round = 0; round < 10; round++) begin
+    la_t more[$];
+    int gap;
+    snapshot();
+    gap = 2 * DEC_WAYS - dec_row_valid(slice, r);
+    if (gap == 0) break;
+    for (int i = 0; i < gap + 2; i++) begin
+      la_t la;
+      la = reach_dec_line(slice, slot_key[cur_slot], r, key, -1, ok);
+      if (ok) more.push_back(la);
+    end
+    install_dirty(more);
+    wait_idle();
+  end
+  snapshot();
+
+  // movers: in one skew a row below r that moves to r, in the other skew row r itself
+  for (int i = 0; i < 400000 && movers.size() < REACH_EVICT_MOVERS; i++) begin
+    la_t la;
+    int o [2];
+    int n [2];
+    where_t w;
+    la = rand_la(slice);
+    rk_dec_rows(slot_key[cur_slot], la, o);
+    for (int a = 0; a < 2; a++) begin
+      if (o[1-a] != r || o[a] < 4 || o[a] >= r - 2 || dec_skew_invalid(slice, a, o[a]) == 0)
+        continue;
+      rk_dec_rows(key, la, n);
+      if (n[a] != r) continue;
+      w = find_line(la);
+      if (!w.found && !(la inside {movers})) movers.push_back(la);
+    end
+  end
+  if (movers.size() < REACH_EVICT_MOVERS)
+    fail($sformatf("only %0d lines found that move into row %0d", movers.size(), r));
+  install_clean(movers);
+  wait_idle();
+  snapshot();
+  foreach (movers[i]) begin
+    where_t w;
+    w = find_line(movers[i]);
+    if (!w.found || w.row == r)
+      fail($sformatf("mover %09x not installed below row %0d", movers[i], r));
+  end
+  for (int b = 0; b < loop_banks; b++)
+    if (tag_img[slice][b][r][38] && tag_img[slice][b][r][37]) begin
+      la_t la;
+      la = la_of(slice, tag_img[slice][b][r][31:0]);
+      row_lines.push_back(la);
+      in_row[la] = 1;
+      dn_b_delay[la] = REACH_EVICT_B;
+    end
+  $display("reach_dec_evict_pw: row %0d holds %0d dirty lines, %0d lines move into it", r,
+           row_lines.size(), movers.size());
+
+  // the transition up to row r, writing each dirty line of r as its writeback leaves
+  rk_start(key);
+  seen = dn_log.size();
+  b_start = dn_b_log.size();
+  while (reloc_ptr[slice] < r - 1) begin
+    int steady;
+    longint unsigned start;
+    rk_pace(slice, rk_need(slice, reloc_ptr[slice] + 1));
+    steady = 0;
+    start = cycle;
+    while (steady < 16) begin
+      @(posedge clk);
+      while (seen < dn_log.size()) begin
+        dn_req_t d;
+        la_t la;
+        d = dn_log[seen++];
+        la = d.addr[39:6];
+        if (!d.write || d.master != slice || d.id == MID_PASS || d.id == MID_ERROUT) continue;
+        if (!in_row.exists(la) || seen_victim.exists(la)) continue;
+        seen_victim[la] = 1;
+        victims.push_back(la);
+        victim_write.push_back(wr(rk_next_port(), 8'h20 + 8'(victims.size() % 8), pa_of(la) + 8, 2,
+                                  3, INCR, CACHE_WBACK));
+        expect_resp(victim_write[$], OKAY);
+      end
+      if (reloc_busy == 0 && all_done()) steady++;
+      else steady = 0;
+      if (cycle > start + 20000) begin
+        fail("moves not finished after 20,000 cycles");
+        break;
+      end
+    end
+  end
+
+  // each write arrived while the writeback of its line still waited for B
+  proven = 0;
+  foreach (victims[i])
+    for (int j = b_start; j < dn_b_log.size(); j++)
+      if (dn_b_log[j].addr[39:6] == victims[i] && dn_b_log[j].id != MID_PASS) begin
+        if (txn[victim_write[i]].t_addr < dn_b_log[j].t) proven++;
+        break;
+      end
+  $display("reach_dec_evict_pw: %0d dirty lines of row %0d written back during the moves, %0d written before their B",
+           victims.size(), r, proven);
+  if (victims.size() == 0) fail("no move replaced a dirty line");
+  else if (proven == 0) fail("no write reached a replaced line while its writeback waited for B");
+  foreach (row_lines[i]) void'(rd(i % PORTS, 8'(i % 8), pa_of(row_lines[i]), 1));
+  wait_idle();
+
+  apb_wr(RK_RELOC_PERIOD, 32'd1);
+  rk_finish(1);
+  finish_test("reach_dec_evict_pw");
+endtask
+
 // DISPATCH
 task automatic run_test_reach(string name, output bit found);
   found = 1;
@@ -390,6 +538,7 @@ task automatic run_test_reach(string name, output bit found);
     "reach_period": t_reach_period();
     "reach_dec_holders": t_reach_dec_holders();
     "reach_all_held": t_reach_all_held();
+    "reach_dec_evict_pw": t_reach_dec_evict_pw();
     default: found = 0;
   endcase
 endtask
