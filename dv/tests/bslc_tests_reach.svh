@@ -531,6 +531,128 @@ task automatic t_reach_dec_evict_pw();
   finish_test("reach_dec_evict_pw");
 endtask
 
+// EVERY CANDIDATE HELD, DECOUPLED BUILD
+// Lines whose rows are a in skew 0 and b in skew 1 fill those two rows, and
+// with their fills held by memory every one of the 24 tags is held by an
+// MSHR. The draw is still sequential, so no install evicts another line. A
+// read of a further line y of those rows must wait without a fetch. A line l
+// whose rows are q and b is installed at row q, and its rows once moved are a
+// and b, so in a transition its destination pass finds no candidate and goes
+// again. l must stay at its source while the fills are held, a read of it
+// waits, and once the fills are let go y completes in one of its rows, l
+// moves and the transition ends.
+localparam int REACH_HELD_DEC_A = 30;
+localparam int REACH_HELD_DEC_B = 34;
+
+task automatic t_reach_dec_all_held();
+  int slice;
+  int a;
+  int b;
+  int q;
+  bit [127:0] key;
+  la_t fill[$];
+  la_t y;
+  la_t l;
+  int sy;
+  int sl;
+  int ix;
+  bit ok;
+  longint unsigned t_start;
+  where_t w;
+  dec_only("reach_dec_all_held");
+  slice = 3;
+  a = REACH_HELD_DEC_A;
+  b = REACH_HELD_DEC_B;
+  start_block();
+  dn_log_en = 1;
+  rk_setup(1);
+  key = {$urandom, $urandom, $urandom, $urandom};
+
+  // the lines of rows a and b, and l
+  ok = 0;
+  for (int i = 0; i < 4000000 && (fill.size() < 2 * DEC_WAYS + 1 || !ok); i++) begin
+    la_t la;
+    int o [2];
+    int n [2];
+    la = rand_la(slice);
+    rk_dec_rows(slot_key[cur_slot], la, o);
+    if (o[1] != b) continue;
+    if (o[0] == a && fill.size() < 2 * DEC_WAYS + 1 && !(la inside {fill})) fill.push_back(la);
+    else if (!ok && o[0] >= 1 && o[0] <= 16) begin
+      rk_dec_rows(key, la, n);
+      if (n[0] == a) begin
+        ok = 1;
+        l = la;
+        q = o[0];
+      end
+    end
+  end
+  if (fill.size() < 2 * DEC_WAYS + 1 || !ok) begin
+    fail($sformatf("%0d lines of rows %0d and %0d found, l found %0d", fill.size(), a, b, ok));
+    finish_test("reach_dec_all_held");
+  end
+  y = fill.pop_back();
+
+  // all 24 tags of the two rows held, then y
+  foreach (fill[i]) dn_rd_hold[fill[i]] = 1;
+  install_clean(fill);
+  wait_dn_reads(fill, 0, fill.size());
+  snapshot();
+  if (dec_skew_invalid(slice, 0, a) + dec_skew_invalid(slice, 1, b) != 0)
+    fail($sformatf("%0d and %0d tags free in rows %0d and %0d after the held fills",
+                   dec_skew_invalid(slice, 0, a), dec_skew_invalid(slice, 1, b), a, b));
+  sy = rd(3, 8'h03, pa_of(y), 1);
+  while (!txn[sy].accepted) @(posedge clk);
+  wait_cycles(REACH_HELD_WAIT);
+  if (txn[sy].done || find_dn_line(0, y, 0) >= 0)
+    fail($sformatf("y %09x fetched while all its candidates were held", y));
+
+  // l at row q, then row q captured while every candidate of l is held
+  sl = rd(2, 8'h04, pa_of(l), 1);
+  wait_txn(sl, 5000);
+  snapshot();
+  w = find_line(l);
+  if (!w.found || w.row != q || w.bank >= DEC_WAYS)
+    fail($sformatf("l %09x at bank %0d row %0d, expected skew 0 row %0d", l, w.bank, w.row, q));
+  rk_start(key);
+  rk_pace(slice, q + 1);
+  t_start = cycle;
+  while (reloc_ptr[slice] <= q && cycle < t_start + 5000) @(posedge clk);
+  if (reloc_ptr[slice] <= q) fail($sformatf("row %0d not captured", q));
+  sl = rd(2, 8'h05, pa_of(l), 1);
+  wait_cycles(REACH_HELD_WAIT);
+  snapshot();
+  w = find_line(l);
+  if (!w.found || w.row != q || w.epoch != cur_slot)
+    fail($sformatf("l %09x left its source while every candidate was held", l));
+  if (txn[sl].done) fail($sformatf("read of l %09x answered while l was in motion", l));
+
+  // the fills let go
+  release_holds();
+  t_start = cycle;
+  while ((!txn[sy].done || !txn[sl].done) && cycle < t_start + REACH_HELD_LIMIT) @(posedge clk);
+  expect_resp(sy, OKAY);
+  expect_resp(sl, OKAY);
+  if (!txn[sy].done || !txn[sl].done)
+    fail($sformatf("y or the read of l not done %0d cycles after the fills were let go",
+                   REACH_HELD_LIMIT));
+  wait_reloc_quiet();
+  snapshot();
+  w = find_line(y);
+  if (!w.found || (w.bank < DEC_WAYS && w.row != a) || (w.bank >= DEC_WAYS && w.row != b))
+    fail($sformatf("y %09x at bank %0d row %0d, not in rows %0d and %0d", y, w.bank, w.row, a, b));
+  w = find_line(l);
+  if (w.found && w.row == q && w.epoch == cur_slot)
+    fail($sformatf("l %09x still at its source after the fills were let go", l));
+  $display("reach_dec_all_held: y waited with rows %0d and %0d held, l stayed at row %0d for %0d cycles",
+           a, b, q, REACH_HELD_WAIT);
+
+  rk_finish(1);
+  wait_cycles(20);
+  rk_check_regs("after the transition");
+  finish_test("reach_dec_all_held");
+endtask
+
 // DISPATCH
 task automatic run_test_reach(string name, output bit found);
   found = 1;
@@ -539,6 +661,7 @@ task automatic run_test_reach(string name, output bit found);
     "reach_dec_holders": t_reach_dec_holders();
     "reach_all_held": t_reach_all_held();
     "reach_dec_evict_pw": t_reach_dec_evict_pw();
+    "reach_dec_all_held": t_reach_dec_all_held();
     default: found = 0;
   endcase
 endtask
