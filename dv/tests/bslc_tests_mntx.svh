@@ -1,0 +1,272 @@
+// MAINTENANCE IN A TRANSITION
+// The transition is held part way: demand comes only from the test, and the
+// relocation period is kept long while lines are installed, so that a fill
+// meets rows on both sides of the pointer and lands under either key. Each
+// operation starts with the pointer mid-way and runs with a short period
+// under non-allocating reads, so that rows move while it walks.
+localparam int MNTX_HOLD_PERIOD = 256;
+localparam int MNTX_MOVE_PERIOD = 4;
+localparam int MNTX_LINES = 128;
+
+int mntx_in_transition;
+
+// lines of the last snapshot that an operation covers, by key slot
+function automatic void mntx_split(mnt_req_t r, output int old_lines, output int new_lines,
+                                   output int old_dirty, output int new_dirty);
+  old_lines = 0;
+  new_lines = 0;
+  old_dirty = 0;
+  new_dirty = 0;
+  foreach (mnt_before[la]) begin
+    where_t w;
+    if (!mnt_covers(r, la, mnt_before[la].part)) continue;
+    w = find_line(la);
+    if (!w.found) continue;
+    if (w.epoch == cur_slot) begin
+      old_lines++;
+      if (w.dirty) old_dirty++;
+    end else begin
+      new_lines++;
+      if (w.dirty) new_dirty++;
+    end
+  end
+endfunction
+
+task automatic mntx_round(int op, int scope, bit wide);
+  la_t base;
+  la_t pool[$];
+  bit used [la_t];
+  bit [511:0] mem_before [la_t];
+  mnt_req_t r;
+  la_t none[$];
+  la_t dropped[$];
+  int old_lines;
+  int new_lines;
+  int old_dirty;
+  int new_dirty;
+  int log_start;
+  int span;
+  int errs;
+  bit [31:0] st;
+
+  // a window of 2,048 lines with its middle 1,024 as the range, walked by
+  // address, or of 8,192 lines with 4,100 from a group start, walked over
+  // the array
+  span = wide ? 8192 : 2048;
+  base = rand_la() & ~la_t'(span - 1);
+  while (pool.size() < MNTX_LINES) begin
+    la_t la;
+    la = base + la_t'($urandom_range(span - 1));
+    if (used.exists(la)) continue;
+    used[la] = 1;
+    pool.push_back(la);
+  end
+  if (wide) r = mnt_req(op, scope, 4'd5, base + 2048, base + 2048 + 4099);
+  else r = mnt_req(op, scope, 4'd5, base + 512, base + 1535);
+  mnt_install(pool, 4'd5);
+  wait_idle();
+  wait_reloc_quiet();
+  mnt_snapshot();
+
+  // the scope must hold lines of both keys, and dirty ones for a writeback
+  mntx_split(r, old_lines, new_lines, old_dirty, new_dirty);
+  $display("[%0d] %s: %0d lines in scope under the current key (%0d dirty), %0d under the next (%0d dirty), pointers %0d %0d %0d %0d",
+           cycle, mnt_name(r), old_lines, old_dirty, new_lines, new_dirty, reloc_ptr[0],
+           reloc_ptr[1], reloc_ptr[2], reloc_ptr[3]);
+  if (old_lines < 4 || new_lines < 4)
+    fail($sformatf("%s: %0d lines in scope under the current key and %0d under the next, the test needs 4 of each",
+                   mnt_name(r), old_lines, new_lines));
+  if (op != MNT_INVAL && (old_dirty < 2 || new_dirty < 2))
+    fail($sformatf("%s: %0d dirty lines in scope under the current key and %0d under the next, the test needs 2 of each",
+                   mnt_name(r), old_dirty, new_dirty));
+  foreach (mnt_before[la]) if (mnt_before[la].dirty) mem_before[la] = mem_line(la);
+
+  reg_rd(REG_STATUS, st);
+  if (!st[RK_STATUS_TRANSITION])
+    fail($sformatf("%s: STATUS %08x shows no transition before the start", mnt_name(r), st));
+  log_start = dn_log.size();
+  mnt_touch_from = next_serial;
+  apb_wr(RK_RELOC_PERIOD, 32'(MNTX_MOVE_PERIOD));
+  fork
+    begin
+      mnt_start(r, none);
+      if (in_transition) mntx_in_transition++;
+      else fail($sformatf("%s: started outside a transition", mnt_name(r)));
+      mnt_wait(r, 100000);
+    end
+    for (int m = 0; m < SLICES; m++) rk_pace(m, 2 * MNTX_MOVE_PERIOD);
+  join
+  apb_wr(RK_RELOC_PERIOD, 32'(MNTX_HOLD_PERIOD));
+
+  // completion interrupt, enabled for MNT_DONE alone
+  wait_cycles(4);
+  if (!irq) fail($sformatf("%s: irq low after completion with MNT_DONE enabled", mnt_name(r)));
+  reg_wr(REG_IRQ_STATUS, 32'h1 << IRQ_MNT_DONE);
+  wait_cycles(4);
+  if (irq) fail($sformatf("%s: irq high after MNT_DONE was cleared", mnt_name(r)));
+  reg_rd(REG_STATUS, st);
+  if (!st[RK_STATUS_TRANSITION] || epochs_done != 0)
+    fail($sformatf("%s: the transition ended during the operation", mnt_name(r)));
+  wait_idle();
+  mnt_check_lines(r, 8, scope == MNT_ALL ? 0 : 8);
+
+  // each covered line acted on once: written back exactly once when dirty
+  // (clean, clean-invalidate) or never (invalidate), and memory holds the
+  // written data
+  snapshot();
+  errs = 0;
+  foreach (mnt_before[la]) begin
+    where_t w;
+    int writes;
+    int want;
+    if (!mnt_covers(r, la, mnt_before[la].part)) continue;
+    w = find_line(la);
+    writes = rk_dn_writes_of(la, log_start);
+    want = (op != MNT_INVAL && mnt_before[la].dirty) ? 1 : 0;
+    if (op == MNT_CLEAN && !w.found && errs++ < 8)
+      fail($sformatf("%s: line %09x left the cache", mnt_name(r), la));
+    if (writes != want && errs++ < 8)
+      fail($sformatf("%s: %s line %09x written back %0d times, expected %0d", mnt_name(r),
+                     mnt_before[la].dirty ? "dirty" : "clean", la, writes, want));
+    if (!mnt_before[la].dirty) continue;
+    if (op == MNT_INVAL) begin
+      if (mem_line(la) != mem_before[la] && errs++ < 8)
+        fail($sformatf("%s: memory of the dropped line %09x changed", mnt_name(r), la));
+      if (dropped.size() < 8) dropped.push_back(la);
+    end else begin
+      for (int k = 0; k < loop_line_bytes; k++) begin
+        string seen;
+        if (!final_ok({la, k[5:0]}, mem_line(la)[8*k+:8], seen)) begin
+          if (errs++ < 8)
+            fail($sformatf("%s: memory byte %0d of line %09x holds %02x, allowed %s", mnt_name(r),
+                           k, la, mem_line(la)[8*k+:8], seen));
+          break;
+        end
+      end
+    end
+  end
+
+  // a dropped line reads memory's data again
+  foreach (dropped[i]) begin
+    int s;
+    s = rd(i % PORTS, 8'h28, pa_of(dropped[i]), 1);
+    wait_txn(s, 20000);
+    if (read_line_data(s) != mem_before[dropped[i]])
+      fail($sformatf("%s: dropped line %09x does not read memory's data", mnt_name(r), dropped[i]));
+  end
+  wait_idle();
+endtask
+
+task automatic t_mntx_rekey();
+  start_block();
+  dn_log_en = 1;
+  reg_wr(REG_IRQ_ENABLE, 32'h1 << IRQ_MNT_DONE);
+  rk_setup(8);
+  rk_start(test_key ^ 128'h5A5A_0F0F_3C3C_9696_A5A5_F0F0_C3C3_6969);
+  rk_advance(4'hF, ROWS * 3 / 8);
+  apb_wr(RK_RELOC_PERIOD, 32'(MNTX_HOLD_PERIOD));
+  mntx_in_transition = 0;
+  for (int op = MNT_CLEAN; op <= MNT_CLEAN_INV; op++)
+    for (int scope = MNT_RANGE; scope <= MNT_ALL; scope++)
+      mntx_round(op, scope, op == MNT_INVAL && scope == MNT_RANGE);
+  $display("mntx_rekey: %0d of 9 operations started inside the transition, pointers %0d %0d %0d %0d",
+           mntx_in_transition, reloc_ptr[0], reloc_ptr[1], reloc_ptr[2], reloc_ptr[3]);
+  if (mntx_in_transition != 9)
+    fail($sformatf("only %0d of 9 operations started inside the transition", mntx_in_transition));
+  reg_wr(REG_IRQ_ENABLE, 32'h0);
+
+  // the transition then ends as usual
+  apb_wr(RK_RELOC_PERIOD, 32'd1);
+  rk_finish();
+  if (epochs_done != 1) fail($sformatf("%0d transitions finished, expected 1", epochs_done));
+  finish_test("mntx_rekey");
+endtask
+
+// PARTIAL WRITES TO A DIRTY LINE WITH AN UNCORRECTABLE WORD
+// Word 1 of beat 0 holds a double flip. A write into part of it is not
+// applied there and returns SLVERR, a write into word 0 alone is applied and
+// returns OKAY, and a write that covers word 1 makes it good again.
+task automatic t_mntx_pw_poison();
+  la_t x;
+  where_t w;
+  int s;
+  int sw;
+  int ok_write;
+  bit [31:0] uncorr_before;
+  bit [31:0] uncorr_after;
+  bit [31:0] irqs;
+  ecc_log_t e;
+  start_block();
+  dn_log_en = 1;
+  for (int slice = 0; slice < SLICES; slice++) begin
+    fresh_line(slice, 1, x, w);
+    s = slice_of(x);
+    clear_ecc_log();
+    reg_rd(REG_ECC_UNCORR, uncorr_before);
+    flip_data(x, w, 0, data_mask(1, 5, 40));
+
+    // bytes 10 to 13, inside the poisoned word
+    sw = wr(slice, 8'h21, pa_of(x), 0, 5, INCR, CACHE_WBACK, 0, 2);
+    wstrb[sw][0] = 32'h0000_3C00;
+    expect_resp(sw, SLVERR);
+    wait_idle();
+    ecc_read(e);
+    ecc_expect_capture($sformatf("slice %0d write into the poisoned word", slice), e, 1, 1, s,
+                       data_loc(w, 0), 1, x, 0);
+    if (e.info[15:8] == 0)
+      fail($sformatf("slice %0d: no syndrome captured for the poisoned word, %s", slice, ecc_str(e)));
+
+    // the word now holds the poison pattern, and bytes 14 and 15 still fail
+    sw = wr((slice + 2) % PORTS, 8'h26, pa_of(x), 0, 5, INCR, CACHE_WBACK, 0, 2);
+    wstrb[sw][0] = 32'h0000_C000;
+    expect_resp(sw, SLVERR);
+    wait_idle();
+
+    // bytes 0 to 3, in the good word 0 of the same beat
+    ok_write = wr((slice + 1) % PORTS, 8'h22, pa_of(x), 0, 5, INCR, CACHE_WBACK, 0, 2);
+    wstrb[ok_write][0] = 32'h0000_000F;
+    expect_resp(ok_write, OKAY);
+    wait_idle();
+    snapshot();
+    w = find_line(x);
+    if (!w.found || !w.dirty)
+      fail($sformatf("slice %0d: line %09x found %0d dirty %0d after the writes", slice, x, w.found,
+                     w.dirty));
+    else if (col_img[s][0][w.dent][31:0] != wdata[ok_write][0][31:0])
+      fail($sformatf("slice %0d: bytes 0 to 3 of line %09x hold %08x, the OKAY write gave %08x",
+                     slice, x, col_img[s][0][w.dent][31:0], wdata[ok_write][0][31:0]));
+
+    // the word stays poisoned, so the line still reads SLVERR
+    expect_resp(rd((slice + 2) % PORTS, 8'h23, pa_of(x), 1), SLVERR);
+    wait_idle();
+
+    // bytes 8 to 15 cover word 1 and make it good
+    sw = wr((slice + 3) % PORTS, 8'h24, pa_of(x), 0, 5, INCR, CACHE_WBACK, 0, 2);
+    wstrb[sw][0] = 32'h0000_FF00;
+    expect_resp(sw, OKAY);
+    wait_idle();
+    expect_resp(rd(slice, 8'h25, pa_of(x), 1), OKAY);
+    wait_idle();
+    reg_rd(REG_ECC_UNCORR, uncorr_after);
+    reg_rd(REG_IRQ_STATUS, irqs);
+    if (uncorr_after - uncorr_before < 2)
+      fail($sformatf("slice %0d: ECC_UNCORR went from %0d to %0d over the failed write and read",
+                     slice, uncorr_before, uncorr_after));
+    if (!irqs[IRQ_ECC_UNCORR])
+      fail($sformatf("slice %0d: IRQ_STATUS %08x lacks ECC_UNCORR", slice, irqs));
+    foreach (dn_log[i])
+      if (dn_log[i].addr[39:6] == x && dn_log[i].id == MID_REFETCH)
+        fail($sformatf("slice %0d: the dirty line %09x was refetched", slice, x));
+  end
+  finish_test("mntx_pw_poison");
+endtask
+
+// DISPATCH
+task automatic run_test_mntx(string name, output bit found);
+  found = 1;
+  case (name)
+    "mntx_rekey": t_mntx_rekey();
+    "mntx_pw_poison": t_mntx_pw_poison();
+    default: found = 0;
+  endcase
+endtask
