@@ -210,6 +210,8 @@ task automatic t_mntx_pw_poison();
     wstrb[sw][0] = 32'h0000_3C00;
     expect_resp(sw, SLVERR);
     wait_idle();
+    $display("[%0d] slice %0d: write into the poisoned word of line %09x answered at cycle %0d",
+             cycle, slice, x, txn[sw].t_done);
     ecc_read(e);
     ecc_expect_capture($sformatf("slice %0d write into the poisoned word", slice), e, 1, 1, s,
                        data_loc(w, 0), 1, x, 0);
