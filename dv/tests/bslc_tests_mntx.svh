@@ -263,12 +263,165 @@ task automatic t_mntx_pw_poison();
   finish_test("mntx_pw_poison");
 endtask
 
+// PARTIAL WRITES INTO A POISONED WORD OF A DIRTY LINE IN MOTION
+// Skewed build. The word is flipped before its row is captured, so the source
+// read finds it and the swap entry carries its poison. A flood of read hits on
+// ports 0 to 2 holds the destination passes back, which then come 110 to 160
+// cycles after the capture. The writes leave port 3 at offsets from the
+// capture that step by 4 cycles over lines and rows from 0 to 188 cycles, so
+// that some meet the line before its source read, some around its pass and
+// some after it, at its destination.
+// Every write must get SLVERR, and the word must stay poisoned at the
+// destination until a full-line write.
+localparam int MNTX_SWAP_ROWS = 12;
+localparam int MNTX_SWAP_PORT = 3;
+localparam int MNTX_SWAP_STEP = 4;
+
+task automatic t_mntx_swap_poison();
+  int s;
+  int flipped;
+  int ahead;
+  int near_pass;
+  int log_start;
+  bit [287:0] mask;
+  bit [31:0] strb;
+  ecc_log_t e;
+  bit [31:0] irqs;
+  la_t written[$];
+  bit done_lines [la_t];
+  if (BUILD == 1) begin
+    $display("TEST FAILED mntx_swap_poison: this test needs the skewed build");
+    $finish;
+  end
+  s = ERR_MERGE_SLICE;
+  start_block();
+  apb_wr(REG_IRQ_ENABLE, IRQ_ALL);
+  rk_setup(64);
+  dn_log_en = 1;
+  rk_fill(s, BANKS * ROWS / 2, 1);
+  mask = (288'(1) << (64 * ERR_MERGE_WORD + 9)) | (288'(1) << (64 * ERR_MERGE_WORD + 44));
+  strb = 32'h0E << (8 * ERR_MERGE_WORD);
+  rk_start({$urandom, $urandom, $urandom, $urandom});
+  clear_ecc_log();
+  log_start = dn_log.size();
+  flipped = 0;
+  ahead = 0;
+  near_pass = 0;
+  err_tlog_slice = s;
+
+  for (int t = 0; t < MNTX_SWAP_ROWS && reloc_ptr[s] < ROWS - 4; t++) begin
+    rk_entry_t lines[$];
+    la_t flood[$];
+    int p;
+    int n;
+    int start;
+    int sw [int];
+    longint unsigned t_gone [int];
+    longint unsigned t_cap;
+    wait_reloc_quiet();
+    snapshot();
+    p = reloc_ptr[s];
+    rk_row_lines(s, p, lines);
+    while (lines.size() > ERR_MERGE_LINES) lines.pop_back();
+    for (int b = 0; b < loop_banks; b++)
+      for (int r = p + 4; r < ROWS; r++)
+        if (tag_img[s][b][r][38] && tag_img[s][b][r][36] == cur_slot && flood.size() < 64 &&
+            !done_lines.exists(la_of(s, tag_img[s][b][r][31:0])))
+          flood.push_back(la_of(s, tag_img[s][b][r][31:0]));
+    if (lines.size() == 0 || flood.size() == 0) begin
+      rk_access(s, rk_need(s, p + 1));
+      continue;
+    end
+    foreach (lines[i]) begin
+      if (!lines[i].dirty) fail($sformatf("line %09x of row %0d is clean", lines[i].la, p));
+      flip_bits(s, 1 + ERR_MERGE_BEAT, lines[i].bank * ROWS + p, mask);
+      done_lines[lines[i].la] = 1;
+      flipped++;
+    end
+    err_tlog.delete();
+    n = rk_need(s, p + 2) + 96;
+    for (int i = 0; i < n; i++)
+      void'(rd(i % 3, 8'(i % 4), pa_of(flood[i % flood.size()]) + 32 * (i % 2), 0));
+
+    // the capture, then each write at its offset
+    start = int'(cycle);
+    while (reloc_ptr[s] == p && int'(cycle) - start < 10000) @(posedge clk);
+    if (reloc_ptr[s] == p) begin
+      fail($sformatf("row %0d not captured", p));
+      break;
+    end
+    t_cap = cycle;
+    while (sw.size() < lines.size() && int'(cycle) - start < 10000) begin
+      foreach (err_tlog[k]) begin
+        tag_word_t wd;
+        wd = err_tlog[k].word;
+        foreach (lines[i])
+          if (!t_gone.exists(i) && err_tlog[k].t >= t_cap && err_tlog[k].bank == lines[i].bank &&
+              err_tlog[k].row == p && (!wd[38] || wd[31:0] != tag_of(lines[i].la)))
+            t_gone[i] = err_tlog[k].t;
+      end
+      foreach (lines[i])
+        if (!sw.exists(i) && cycle >= t_cap + MNTX_SWAP_STEP * (ERR_MERGE_LINES * t + i)) begin
+          sw[i] = wr(MNTX_SWAP_PORT, 8'h28 + 8'(i), pa_of(lines[i].la) + 32 * ERR_MERGE_BEAT, 0,
+                     5, INCR, CACHE_WBACK, 0, 2);
+          wstrb[sw[i]][0] = strb;
+          expect_resp(sw[i], SLVERR);
+          written.push_back(lines[i].la);
+        end
+      @(posedge clk);
+    end
+    wait_idle();
+    wait_reloc_quiet();
+
+    // answered ahead of the pass, or accepted within 24 cycles of it
+    foreach (lines[i]) begin
+      foreach (err_tlog[k]) begin
+        tag_word_t wd;
+        wd = err_tlog[k].word;
+        if (!t_gone.exists(i) && err_tlog[k].t >= t_cap && err_tlog[k].bank == lines[i].bank &&
+            err_tlog[k].row == p && (!wd[38] || wd[31:0] != tag_of(lines[i].la)))
+          t_gone[i] = err_tlog[k].t;
+      end
+      if (!sw.exists(i)) fail($sformatf("line %09x of row %0d was not written", lines[i].la, p));
+      else if (!t_gone.exists(i)) fail($sformatf("line %09x never left row %0d", lines[i].la, p));
+      else if (txn[sw[i]].done && txn[sw[i]].t_done < t_gone[i]) ahead++;
+      else if (txn[sw[i]].t_addr + 24 >= t_gone[i] && txn[sw[i]].t_addr <= t_gone[i] + 24) near_pass++;
+    end
+  end
+  err_tlog_slice = -1;
+  $display("mntx_swap_poison: %0d poisoned lines written in motion, %0d answered ahead of their pass, %0d others accepted within 24 cycles of it",
+           flipped, ahead, near_pass);
+  if (ahead == 0) fail("no write was answered ahead of the destination pass of its line");
+  if (near_pass == 0) fail("no write was accepted within 24 cycles of the destination pass of its line");
+
+  // each write found the poisoned word, at the source or in the swap entry
+  ecc_read(e);
+  apb_rd(REG_IRQ_STATUS, irqs);
+  if (e.uncorr < 32'(flipped) || !e.info[1] || e.info[3:2] != 2'd1 || e.info[5:4] != 2'(s))
+    fail($sformatf("%s, expected %0d or more uncorrectable data errors of slice %0d", ecc_str(e),
+                   flipped, s));
+  if (!irqs[IRQ_ECC_UNCORR]) fail($sformatf("IRQ_STATUS %08x lacks ECC_UNCORR", irqs));
+  foreach (written[i])
+    if (err_dn_reads(written[i], MID_REFETCH, log_start) != 0)
+      fail($sformatf("the dirty line %09x was refetched", written[i]));
+
+  // the word stays poisoned at the destination until a full-line write
+  foreach (written[i]) expect_resp(rd(i % PORTS, 8'h24, pa_of(written[i]), 1), SLVERR);
+  wait_idle();
+  foreach (written[i]) expect_resp(wr(i % PORTS, 8'h25, pa_of(written[i]), 1), OKAY);
+  wait_idle();
+  foreach (written[i]) expect_resp(rd(i % PORTS, 8'h26, pa_of(written[i]), 1), OKAY);
+  wait_idle();
+  finish_test("mntx_swap_poison");
+endtask
+
 // DISPATCH
 task automatic run_test_mntx(string name, output bit found);
   found = 1;
   case (name)
     "mntx_rekey": t_mntx_rekey();
     "mntx_pw_poison": t_mntx_pw_poison();
+    "mntx_swap_poison": t_mntx_swap_poison();
     default: found = 0;
   endcase
 endtask
