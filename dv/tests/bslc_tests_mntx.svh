@@ -3,12 +3,13 @@
 // relocation period is kept long while lines are installed, so that a fill
 // meets rows on both sides of the pointer and lands under either key. Each
 // operation starts with the pointer mid-way and runs with a short period
-// under non-allocating reads, so that rows move while it walks.
+// under non-allocating reads, so that rows can move while it walks.
 localparam int MNTX_HOLD_PERIOD = 256;
 localparam int MNTX_MOVE_PERIOD = 4;
 localparam int MNTX_LINES = 128;
 
 int mntx_in_transition;
+int mntx_rows_moved;             // pointer steps between the starts and completions
 
 // lines of the last snapshot that an operation covers, by key slot
 function automatic void mntx_split(mnt_req_t r, output int old_lines, output int new_lines,
@@ -92,7 +93,9 @@ task automatic mntx_round(int op, int scope, bit wide);
       mnt_start(r, none);
       if (in_transition) mntx_in_transition++;
       else fail($sformatf("%s: started outside a transition", mnt_name(r)));
+      foreach (reloc_ptr[m]) mntx_rows_moved -= reloc_ptr[m];
       mnt_wait(r, 100000);
+      foreach (reloc_ptr[m]) mntx_rows_moved += reloc_ptr[m];
     end
     for (int m = 0; m < SLICES; m++) rk_pace(m, 2 * MNTX_MOVE_PERIOD);
   join
@@ -166,11 +169,13 @@ task automatic t_mntx_rekey();
   rk_advance(4'hF, ROWS * 3 / 8);
   apb_wr(RK_RELOC_PERIOD, 32'(MNTX_HOLD_PERIOD));
   mntx_in_transition = 0;
+  mntx_rows_moved = 0;
   for (int op = MNT_CLEAN; op <= MNT_CLEAN_INV; op++)
     for (int scope = MNT_RANGE; scope <= MNT_ALL; scope++)
       mntx_round(op, scope, op == MNT_INVAL && scope == MNT_RANGE);
-  $display("mntx_rekey: %0d of 9 operations started inside the transition, pointers %0d %0d %0d %0d",
-           mntx_in_transition, reloc_ptr[0], reloc_ptr[1], reloc_ptr[2], reloc_ptr[3]);
+  $display("mntx_rekey: %0d of 9 operations started inside the transition, %0d pointer steps during them, pointers %0d %0d %0d %0d",
+           mntx_in_transition, mntx_rows_moved, reloc_ptr[0], reloc_ptr[1], reloc_ptr[2],
+           reloc_ptr[3]);
   if (mntx_in_transition != 9)
     fail($sformatf("only %0d of 9 operations started inside the transition", mntx_in_transition));
   reg_wr(REG_IRQ_ENABLE, 32'h0);
@@ -415,6 +420,139 @@ task automatic t_mntx_swap_poison();
   finish_test("mntx_swap_poison");
 endtask
 
+// TAG REPAIR TABLE FULL OF RETIRED LOCATIONS
+// Four locations of one slice get a stuck tag bit in turn, each the entry of
+// a clean line that is then read once. Each is repaired and then retired by
+// the repeated lookup. A fifth location then takes a single flip: with four
+// retired entries it is not recorded, is corrected, and its line hits. A
+// retired location is never written again, so the lines filled afterwards
+// over the rows of the four must all go elsewhere.
+localparam int MNTX_REPAIR_FILLS = 96;   // fills over the row of each retired location
+
+task automatic mntx_tag_counts(output bit [31:0] corr, output bit [31:0] uncorr);
+  reg_rd(REG_ECC_CORR, corr);
+  reg_rd(REG_ECC_UNCORR, uncorr);
+endtask
+
+task automatic t_mntx_repair_full();
+  int s;
+  la_t lines[$];
+  where_t spots[$];
+  tag_word_t retired_word [4];
+  bit [31:0] corr0;
+  bit [31:0] uncorr0;
+  bit [31:0] corr1;
+  bit [31:0] uncorr1;
+  bit [31:0] loss;
+  ecc_log_t e;
+  la_t x;
+  where_t w;
+  int sr;
+  s = ERR_SLICE;
+  start_block();
+  apb_wr(REG_IRQ_ENABLE, IRQ_ALL);
+  dn_log_en = 1;
+
+  // five clean lines at five different locations of the slice
+  while (lines.size() < 5) begin
+    bit clash;
+    fresh_line(s, 0, x, w);
+    clash = 0;
+    foreach (spots[i]) if (spots[i].bank == w.bank && spots[i].row == w.row) clash = 1;
+    if (clash || !w.found) continue;
+    lines.push_back(x);
+    spots.push_back(w);
+  end
+
+  // four stuck bits, one location at a time: repaired, then retired
+  for (int k = 0; k < 4; k++) begin
+    tag_word_t mask;
+    tag_word_t stuck;
+    snapshot();
+    w = find_line(lines[k]);
+    if (!w.found || w.bank != spots[k].bank || w.row != spots[k].row) begin
+      fail($sformatf("line %09x moved before its fault", lines[k]));
+      continue;
+    end
+    mask = tag_word_t'(1) << 3;
+    stuck = ~tag_img[s][w.bank][w.row] & mask;
+    clear_ecc_log();
+    mntx_tag_counts(corr0, uncorr0);
+    err_stuck_on(s, w.bank, w.row, mask, stuck);
+    sr = rd(k % PORTS, 8'h2A, pa_of(lines[k]), 1);
+    expect_resp(sr, SLVERR);
+    wait_idle();
+    ecc_read(e);
+    mntx_tag_counts(corr1, uncorr1);
+    err_stuck_off();
+    apb_rd(REG_LOSS, loss);
+    $display("[%0d] location %0d (bank %0d row %0d): %0d reads of the word, table state %0d, %s LOSS %x",
+             cycle, k, w.bank, w.row, err_stuck_reads, err_stuck_state, ecc_str(e), loss);
+    if (err_stuck_state != ERR_RETIRED)
+      fail($sformatf("location %0d: the rules did not retire it in %0d reads", k, err_stuck_reads));
+    if (corr1 - corr0 != 1 || uncorr1 - uncorr0 != 1)
+      fail($sformatf("location %0d: ECC_CORR and ECC_UNCORR stepped by %0d and %0d, expected 1 and 1",
+                     k, corr1 - corr0, uncorr1 - uncorr0));
+    if (!e.info[0] || e.info[1] || e.info[3:2] != 2'd0 || e.info[5:4] != 2'(s) || !e.info[6] ||
+        !e.info[7] || e.loc != 32'(tag_loc(w)) || {e.addr_h, e.addr_l} != {24'h0, pa_of(lines[k])})
+      fail($sformatf("location %0d: capture %s, expected the correctable error of line %09x at bank %0d row %0d with OVERFLOW",
+                     k, ecc_str(e), lines[k], w.bank, w.row));
+    if (loss != (32'd1 << s))
+      fail($sformatf("location %0d: LOSS %08x after the retirement, expected slice %0d", k, loss, s));
+    apb_wr(REG_LOSS, 32'd1 << s);
+    reg_wr(REG_IRQ_STATUS, IRQ_ALL);
+
+    // a retired location reads as invalid and is never written, so the walk
+    // gets an invalid word that the block wrote elsewhere
+    snapshot();
+    retired_word[k] = rk_invalid_word();
+    write_tag(s, w.bank, w.row, retired_word[k]);
+  end
+
+  // a fifth location with a single flip, while the table holds four retired entries
+  snapshot();
+  w = find_line(lines[4]);
+  if (!w.found) fail($sformatf("line %09x of the fifth location has left the cache", lines[4]));
+  else begin
+    clear_ecc_log();
+    mntx_tag_counts(corr0, uncorr0);
+    flip_tag(lines[4], w, tag_mask(3));
+    expect_resp(rd(0, 8'h2B, pa_of(lines[4]), 1), OKAY);
+    wait_idle();
+    ecc_read(e);
+    mntx_tag_counts(corr1, uncorr1);
+    apb_rd(REG_LOSS, loss);
+    if (corr1 - corr0 != 1 || uncorr1 - uncorr0 != 0 || loss != 0)
+      fail($sformatf("fifth location: ECC_CORR and ECC_UNCORR stepped by %0d and %0d and LOSS reads %08x, expected 1, 0 and 0",
+                     corr1 - corr0, uncorr1 - uncorr0, loss));
+    if (!e.info[0] || e.info[1] || e.info[7] || e.loc != 32'(tag_loc(w)))
+      fail($sformatf("fifth location: capture %s, expected one correctable error at bank %0d row %0d",
+                     ecc_str(e), w.bank, w.row));
+    snapshot();
+    w = find_line(lines[4]);
+    if (!w.found || w.bank != spots[4].bank || w.row != spots[4].row)
+      fail($sformatf("line %09x left its location after the correction", lines[4]));
+  end
+
+  // fills over the rows of the retired locations never write them
+  for (int k = 0; k < 4; k++) begin
+    la_t fill[$];
+    err_row_lines(s, spots[k].bank, spots[k].row, MNTX_REPAIR_FILLS, fill);
+    install_clean(fill);
+    wait_idle();
+  end
+  snapshot();
+  for (int k = 0; k < 4; k++)
+    if (tag_word_t'(tag_img[s][spots[k].bank][spots[k].row]) != retired_word[k])
+      fail($sformatf("retired location %0d (bank %0d row %0d) was written: %015x", k,
+                     spots[k].bank, spots[k].row, tag_img[s][spots[k].bank][spots[k].row]));
+
+  // the lines of the retired locations read memory again
+  for (int k = 0; k < 4; k++) expect_resp(rd(k % PORTS, 8'h2C, pa_of(lines[k]), 1), OKAY);
+  wait_idle();
+  finish_test("mntx_repair_full");
+endtask
+
 // DISPATCH
 task automatic run_test_mntx(string name, output bit found);
   found = 1;
@@ -422,6 +560,7 @@ task automatic run_test_mntx(string name, output bit found);
     "mntx_rekey": t_mntx_rekey();
     "mntx_pw_poison": t_mntx_pw_poison();
     "mntx_swap_poison": t_mntx_swap_poison();
+    "mntx_repair_full": t_mntx_repair_full();
     default: found = 0;
   endcase
 endtask
