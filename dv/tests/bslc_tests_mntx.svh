@@ -423,10 +423,13 @@ endtask
 // TAG REPAIR TABLE FULL OF RETIRED LOCATIONS
 // Four locations of one slice get a stuck tag bit in turn, each the entry of
 // a clean line that is then read once. Each is repaired and then retired by
-// the repeated lookup. A fifth location then takes a single flip: with four
-// retired entries it is not recorded, is corrected, and its line hits. A
-// retired location is never written again, so the lines filled afterwards
-// over the rows of the four must all go elsewhere.
+// the repeated lookup. In mntx_repair_two one lookup also meets single flips
+// at two locations, once with the table empty and once with three retired,
+// where the second error is reported while the first may still be recorded
+// as repaired in the last entry. A fifth location then takes a
+// single flip: with four retired entries it is not recorded, is corrected,
+// and its line hits. A retired location is never written again, so the lines
+// filled afterwards over the rows of the four must all go elsewhere.
 localparam int MNTX_REPAIR_FILLS = 96;   // fills over the row of each retired location
 
 task automatic mntx_tag_counts(output bit [31:0] corr, output bit [31:0] uncorr);
@@ -434,7 +437,49 @@ task automatic mntx_tag_counts(output bit [31:0] corr, output bit [31:0] uncorr)
   reg_rd(REG_ECC_UNCORR, uncorr);
 endtask
 
-task automatic t_mntx_repair_full();
+// one lookup that reads single flips at two locations: the entry of a clean
+// line and a location of another bank in a row that the lookup reads
+task automatic mntx_two_flips(int s, where_t spots[$], int retired);
+  la_t y;
+  where_t w;
+  int other_bank;
+  int other_row;
+  bit [31:0] corr0;
+  bit [31:0] uncorr0;
+  bit [31:0] corr1;
+  bit [31:0] uncorr1;
+  bit [31:0] loss;
+  bit taken;
+  do begin
+    fresh_line(s, 0, y, w);
+    other_bank = (w.bank + 1) % loop_banks;
+    other_row = idf_row(slot_key[cur_slot], tag_of(y), other_bank, ROWS);
+    taken = 0;
+    foreach (spots[i])
+      if ((spots[i].bank == w.bank && spots[i].row == w.row) ||
+          (spots[i].bank == other_bank && spots[i].row == other_row))
+        taken = 1;
+  end while (taken || !w.found);
+  clear_ecc_log();
+  mntx_tag_counts(corr0, uncorr0);
+  flip_tag(y, w, tag_mask(3));
+  flip_bits(s, 0, other_bank * ROWS + other_row, tag_mask(3));
+  expect_resp(rd(1, 8'h2D, pa_of(y), 1), OKAY);
+  wait_idle();
+  mntx_tag_counts(corr1, uncorr1);
+  apb_rd(REG_LOSS, loss);
+  $display("[%0d] two flips in one lookup with %0d retired locations (bank %0d row %0d and bank %0d row %0d): ECC_CORR +%0d, ECC_UNCORR +%0d, LOSS %x",
+           cycle, retired, w.bank, w.row, other_bank, other_row, corr1 - corr0, uncorr1 - uncorr0,
+           loss);
+  if (corr1 - corr0 != 2 || uncorr1 - uncorr0 != 0 || loss != 0)
+    fail($sformatf("two flips in one lookup with %0d retired locations: ECC_CORR and ECC_UNCORR stepped by %0d and %0d and LOSS reads %08x, expected 2, 0 and 0",
+                   retired, corr1 - corr0, uncorr1 - uncorr0, loss));
+  snapshot();
+  if (!find_line(y).found) fail($sformatf("line %09x left the cache after two corrections", y));
+  reg_wr(REG_IRQ_STATUS, IRQ_ALL);
+endtask
+
+task automatic t_mntx_repair_full(string name, bit two_flips);
   int s;
   la_t lines[$];
   where_t spots[$];
@@ -468,6 +513,7 @@ task automatic t_mntx_repair_full();
   for (int k = 0; k < 4; k++) begin
     tag_word_t mask;
     tag_word_t stuck;
+    if (two_flips && (k == 0 || k == 3)) mntx_two_flips(s, spots, k);
     snapshot();
     w = find_line(lines[k]);
     if (!w.found || w.bank != spots[k].bank || w.row != spots[k].row) begin
@@ -550,7 +596,7 @@ task automatic t_mntx_repair_full();
   // the lines of the retired locations read memory again
   for (int k = 0; k < 4; k++) expect_resp(rd(k % PORTS, 8'h2C, pa_of(lines[k]), 1), OKAY);
   wait_idle();
-  finish_test("mntx_repair_full");
+  finish_test(name);
 endtask
 
 // DISPATCH
@@ -560,7 +606,8 @@ task automatic run_test_mntx(string name, output bit found);
     "mntx_rekey": t_mntx_rekey();
     "mntx_pw_poison": t_mntx_pw_poison();
     "mntx_swap_poison": t_mntx_swap_poison();
-    "mntx_repair_full": t_mntx_repair_full();
+    "mntx_repair_full": t_mntx_repair_full(name, 0);
+    "mntx_repair_two": t_mntx_repair_full(name, 1);
     default: found = 0;
   endcase
 endtask
