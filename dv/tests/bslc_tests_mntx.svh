@@ -178,6 +178,7 @@ task automatic t_mntx_rekey();
            reloc_ptr[3]);
   if (mntx_in_transition != 9)
     fail($sformatf("only %0d of 9 operations started inside the transition", mntx_in_transition));
+  if (mntx_rows_moved == 0) fail("no pointer stepped between the start and the completion of an operation");
   reg_wr(REG_IRQ_ENABLE, 32'h0);
 
   // the transition then ends as usual
