@@ -1738,6 +1738,7 @@ endtask
 `include "bslc_tests_retry.svh"
 `include "bslc_tests_err.svh"
 `include "bslc_tests_reach.svh"
+`include "bslc_tests_mntx.svh"
 
 // GROUP SELECTION
 // A model built with BSLC_TB_GROUP_<NAME> dispatches that group alone, so that
@@ -1779,6 +1780,10 @@ endtask
 `define BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_REACH
 `endif
+`ifdef BSLC_TB_GROUP_MNTX
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_MNTX
+`endif
 
 `ifndef BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_CORE
@@ -1790,6 +1795,7 @@ endtask
 `define BSLC_TB_RUN_RETRY
 `define BSLC_TB_RUN_ERR
 `define BSLC_TB_RUN_REACH
+`define BSLC_TB_RUN_MNTX
 `endif
 
 // CORE GROUP
@@ -1856,6 +1862,9 @@ task automatic run_test(string name);
 `endif
 `ifdef BSLC_TB_RUN_REACH
   if (!found) run_test_reach(name, found);
+`endif
+`ifdef BSLC_TB_RUN_MNTX
+  if (!found) run_test_mntx(name, found);
 `endif
   if (!found) begin
     fail($sformatf("unknown test %s", name));
