@@ -1737,6 +1737,7 @@ endtask
 `include "bslc_tests_dec.svh"
 `include "bslc_tests_retry.svh"
 `include "bslc_tests_err.svh"
+`include "bslc_tests_dec2.svh"
 
 // GROUP SELECTION
 // A model built with BSLC_TB_GROUP_<NAME> dispatches that group alone, so that
@@ -1774,6 +1775,10 @@ endtask
 `define BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_ERR
 `endif
+`ifdef BSLC_TB_GROUP_DEC2
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_DEC2
+`endif
 
 `ifndef BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_CORE
@@ -1784,6 +1789,7 @@ endtask
 `define BSLC_TB_RUN_MNT
 `define BSLC_TB_RUN_RETRY
 `define BSLC_TB_RUN_ERR
+`define BSLC_TB_RUN_DEC2
 `endif
 
 // CORE GROUP
@@ -1847,6 +1853,9 @@ task automatic run_test(string name);
 `endif
 `ifdef BSLC_TB_RUN_ERR
   if (!found) run_test_err(name, found);
+`endif
+`ifdef BSLC_TB_RUN_DEC2
+  if (!found) run_test_dec2(name, found);
 `endif
   if (!found) begin
     fail($sformatf("unknown test %s", name));
