@@ -48,23 +48,29 @@ endfunction
 // left, unless the new line replaced it in place. An owner location that was
 // invalid, held a line pointing elsewhere, or is the location the new line
 // took is no owner, and no line may leave the slice unless its own data entry
-// now belongs to a new line.
+// now belongs to a new line. A new line can itself be the owner of an entry
+// that a later miss of its batch draws, so unless the test rules that out
+// (strict), a new line may be missing, and a dirty one must then have been
+// written back.
 int dec2_owner_back;         // drawn entry had a valid owner pointing back
 int dec2_owner_invalid;      // reverse pointer named an invalid tag entry
 int dec2_owner_elsewhere;    // named a valid entry pointing at another data entry
 int dec2_owner_self;         // named the location the fill itself wrote
 int dec2_owner_none;         // reverse pointer invalid
 int dec2_replaced;           // a valid candidate replaced in place, its entry reused
+int dec2_batch_evicted;      // new lines evicted by a later miss of their batch
 
-task automatic dec2_batch(int s, la_t batch[$], bit dirty, string what);
+task automatic dec2_batch(int s, la_t batch[$], bit dirty, string what, bit strict = 0);
   dec_owner_t prior [int];
   tag_word_t tags_before [TAG_BANKS][ROWS];
   rp_word_t rp_before [DATA_DEPTH];
   bit taken [int];
   bit here [la_t];
   int errs;
+  int log_start;
   snapshot();
   dec_owners(s, prior);
+  log_start = dn_log.size();
   for (int b = 0; b < loop_banks; b++)
     for (int r = 0; r < loop_rows; r++) tags_before[b][r] = tag_img[s][b][r];
   for (int d = 0; d < loop_depth; d++) rp_before[d] = rp_img[s][d];
@@ -78,7 +84,14 @@ task automatic dec2_batch(int s, la_t batch[$], bit dirty, string what);
     where_t w;
     w = find_line(batch[i]);
     if (!w.found) begin
-      if (errs++ < 8) fail($sformatf("%s: line %09x not resident after its miss", what, batch[i]));
+      bit wrote;
+      wrote = 0;
+      for (int k = log_start; k < dn_log.size(); k++)
+        if (dn_log[k].write && dn_log[k].addr[39:6] == batch[i]) wrote = 1;
+      if ((strict || (dirty && !wrote)) && errs++ < 8)
+        fail($sformatf("%s: line %09x not resident after its miss%s", what, batch[i],
+                       dirty && !wrote ? ", and not written back" : ""));
+      dec2_batch_evicted++;
       continue;
     end
     taken[w.dent] = 1;
@@ -125,12 +138,13 @@ function automatic void dec2_owner_clear();
   dec2_owner_self = 0;
   dec2_owner_none = 0;
   dec2_replaced = 0;
+  dec2_batch_evicted = 0;
 endfunction
 
 function automatic string dec2_owner_str();
-  return $sformatf("%0d owners evicted, %0d replaced in place, %0d invalid owners, %0d pointing elsewhere, %0d own locations, %0d without pointer",
+  return $sformatf("%0d owners evicted, %0d replaced in place, %0d invalid owners, %0d pointing elsewhere, %0d own locations, %0d without pointer, %0d new lines evicted by their batch",
                    dec2_owner_back, dec2_replaced, dec2_owner_invalid, dec2_owner_elsewhere,
-                   dec2_owner_self, dec2_owner_none);
+                   dec2_owner_self, dec2_owner_none, dec2_batch_evicted);
 endfunction
 
 // reset with the same key, so that every line keeps its rows
@@ -308,7 +322,7 @@ task automatic t_dec_own_loc();
   while (rounds < 3 || (dec2_owner_self < 2 && rounds < 10)) begin
     dec2_reset();
     both.shuffle();
-    dec2_batch(s, both, rounds % 2, $sformatf("round %0d", rounds));
+    dec2_batch(s, both, rounds % 2, $sformatf("round %0d", rounds), 1);
     rounds++;
   end
   $display("dec_own_loc: %0d rounds, %s", rounds, dec2_owner_str());
@@ -338,6 +352,7 @@ task automatic t_dec_le5_slice();
   dec_only("dec_le5_slice");
   start_block();
   s = 2;
+  dn_log_en = 1;
   dn_rd_lat[s] = 40;
   dec_fill(s, DATA_DEPTH + DATA_DEPTH / 16, 0, lines);
   for (int i = 0; i < 64; i++) hot.push_back(lines[$urandom_range(lines.size() - 1)]);
@@ -550,12 +565,32 @@ endtask
 // RELOCATION OF A FULL SLICE WITH WRITES IN PLACE
 // Every data entry of slice 0 is owned, so some rows hold more than 16 lines
 // over both skews, and each capture of such a row moves all of them at once.
-// Partial writes and reads aim at the lines of the row the pointer is on, so
-// that some meet their line in motion. Only hits reach the slice during the
-// transition, so every line resident at its start must still be resident at
-// its end.
+// Each step sends one read, which completes a period of four accesses and
+// starts the capture of the row the pointer is on, and then three partial
+// writes to lines of that row, so that some meet their line in motion. The
+// writes are the first three accesses of the next period. Between steps, at quiet points, every line that
+// left the slice must have made room for a line moved in the step whose
+// candidates held at most two invalid tags before it.
 longint unsigned dec2_step_at [int];   // cycle at which slice 0's pointer left a row
-longint unsigned dec2_free_at [int];   // first cycle after that with its relocation idle
+bit dec2_busy_trace [$];               // sl_reloc_busy of slice 0 from dec2_trace_base on
+longint unsigned dec2_trace_base;
+tag_word_t dec2_before [TAG_BANKS][ROWS];   // tags of slice 0 before a step
+
+// invalid tags before the step among the candidates of a move from bank
+// src_bank, at the rows a lookup uses with the pointer at ptr, outside the
+// captured row
+function automatic int dec2_move_free(la_t la, int src_bank, int ptr);
+  int n;
+  n = 0;
+  for (int b = 0; b < loop_banks; b++) begin
+    int r;
+    if (b == src_bank) continue;
+    r = lookup_row(tag_of(la), b, ptr, ROWS);
+    if (r == ptr - 1) continue;
+    if (!dec2_before[b][r][TE_VALID_BIT]) n++;
+  end
+  return n;
+endfunction
 
 task automatic t_dec_reloc_full();
   la_t lines[$];
@@ -568,9 +603,9 @@ task automatic t_dec_reloc_full();
   int serial[$];
   la_t target[$];
   int moved_writes;
-  int lost_lines;
+  int evicted;
+  int evicted_free [3];
   int steps;
-  bit here [la_t];
   dec_only("dec_reloc_full");
   start_block();
   s = 0;
@@ -597,72 +632,204 @@ task automatic t_dec_reloc_full();
   if (over == 0) fail("no row holds more than 16 lines at full occupancy");
 
   rk_setup(4);
+  rk_start({$urandom, $urandom, $urandom, $urandom});
+  dec2_busy_trace.delete();
+  dec2_trace_base = cycle + 1;
   fork
     begin
       int last;
-      bit open;
-      last = 0;
-      open = 0;
+      last = reloc_ptr[0];
       forever begin
         @(posedge clk);
-        if (reloc_ptr[0] == last + 1) begin
-          dec2_step_at[last] = cycle;
-          open = 1;
-        end
-        if (open && reloc_busy[0] == 0) begin
-          dec2_free_at[last] = cycle;
-          open = 0;
-        end
+        dec2_busy_trace.push_back(reloc_busy[0]);
+        if (reloc_ptr[0] == last + 1) dec2_step_at[last] = cycle;
         last = reloc_ptr[0];
       end
     end
   join_none
-  rk_start({$urandom, $urandom, $urandom, $urandom});
 
-  // three partial writes and a read of the row the pointer is on make one row
-  steps = 0;
-  while (in_transition && reloc_ptr[s] < ROWS && steps < 8 * ROWS) begin
-    int p;
-    p = reloc_ptr[s];
-    for (int k = 0; k < 4; k++) begin
-      la_t la;
-      if (by_row.exists(p)) la = by_row[p][$urandom_range(by_row[p].size() - 1)];
-      else la = res[$urandom_range(res.size() - 1)];
-      if (k < 3) begin
-        serial.push_back(wr(k, 8'(k), pa_of(la) + 8 * $urandom_range(7), 0, 3));
-        target.push_back(la);
-      end else void'(rd(k, 8'(k), pa_of(la), 1));
-    end
-    wait_cycles(30);
-    steps++;
+  for (int k = 0; k < 3; k++) begin
+    la_t la;
+    do la = res[$urandom_range(res.size() - 1)]; while (row_of[la] == 0);
+    void'(rd(k, 8'(k), pa_of(la), 1));
   end
   wait_idle();
+  evicted = 0;
+  evicted_free = '{0, 0, 0};
+  steps = 0;
+  while (in_transition && reloc_ptr[s] < ROWS && steps < 2 * ROWS) begin
+    bit here [la_t];
+    bit had [la_t];
+    int at [la_t];
+    int p;
+    int q;
+    wait_reloc_quiet();
+    if (!in_transition) break;
+    p = reloc_ptr[s];
+    snapshot();
+    for (int b = 0; b < loop_banks; b++)
+      for (int r = 0; r < loop_rows; r++) begin
+        dec2_before[b][r] = tag_img[s][b][r];
+        if (tag_img[s][b][r][TE_VALID_BIT]) begin
+          had[la_of(s, tag_img[s][b][r][31:0])] = 1;
+          at[la_of(s, tag_img[s][b][r][31:0])] = b * ROWS + r;
+        end
+      end
+    begin
+      la_t la;
+      do la = res[$urandom_range(res.size() - 1)]; while (!had.exists(la) || row_of[la] == p);
+      void'(rd(3, 8'(steps % 8), pa_of(la), 1));
+    end
+    for (int k = 0; k < 3; k++) begin
+      la_t la;
+      wait_cycles(8 + 8 * k);
+      if (!by_row.exists(p)) break;
+      la = by_row[p][$urandom_range(by_row[p].size() - 1)];
+      if (!had.exists(la)) continue;
+      serial.push_back(wr(k, 8'(k), pa_of(la) + 8 * $urandom_range(7), 0, 3));
+      target.push_back(la);
+    end
+    wait_idle();
+    wait_reloc_quiet();
+    q = in_transition ? reloc_ptr[s] : ROWS;
+    snapshot();
+    dec2_present(s, here);
+    foreach (had[la]) begin
+      bit [287:0] word;
+      la_t mover;
+      int free;
+      if (here.exists(la)) continue;
+      evicted++;
+      word = 288'(tag_img[s][at[la]/ROWS][at[la]%ROWS]);
+      mover = la_of(s, word[31:0]);
+      if (!word[TE_VALID_BIT] || !at.exists(mover) || at[mover] % ROWS < p ||
+          at[mover] % ROWS >= q) begin
+        fail($sformatf("rows %0d to %0d: line %09x left, and its location holds no line moved from them",
+                       p, q - 1, la));
+        continue;
+      end
+      free = dec2_move_free(mover, at[mover] / ROWS, at[mover] % ROWS + 1);
+      if (free > 2)
+        fail($sformatf("row %0d: the move of %09x evicted %09x with %0d invalid tags among its candidates",
+                       at[mover] % ROWS, mover, la, free));
+      else evicted_free[free]++;
+    end
+    steps++;
+  end
   disable fork;
+  wait_idle();
   if (in_transition) rk_finish();
 
-  // writes accepted between the capture of their line's row and the end of its moves
+  // writes accepted after the capture of their line's row while relocation ran
   moved_writes = 0;
   foreach (serial[i]) begin
     int r;
+    longint unsigned t;
     r = row_of[target[i]];
-    if (!dec2_step_at.exists(r) || !dec2_free_at.exists(r)) continue;
-    if (txn[serial[i]].t_addr >= dec2_step_at[r] && txn[serial[i]].t_addr + 8 < dec2_free_at[r])
+    t = txn[serial[i]].t_addr;
+    if (!dec2_step_at.exists(r) || t < dec2_step_at[r] || t + 4 < dec2_trace_base) continue;
+    if (dec2_step_at.exists(r + 1) && t >= dec2_step_at[r+1]) continue;
+    if (t + 4 - dec2_trace_base < dec2_busy_trace.size() && dec2_busy_trace[t+4-dec2_trace_base])
       moved_writes++;
   end
-  snapshot();
-  dec2_present(s, here);
-  lost_lines = 0;
-  foreach (res[i]) if (!here.exists(res[i])) lost_lines++;
-  $display("dec_reloc_full: %0d partial writes, %0d of them accepted while their row was being moved, %0d transitions",
-           serial.size(), moved_writes, epochs_done);
-  if (lost_lines != 0)
-    fail($sformatf("%0d lines left slice %0d during a transition of hits only", lost_lines, s));
+  $display("dec_reloc_full: %0d steps, %0d lines evicted by moves (%0d, %0d and %0d with 0, 1 and 2 invalid candidates before the step), %0d partial writes, %0d of them accepted after their row's capture while relocation was busy",
+           steps, evicted, evicted_free[0], evicted_free[1], evicted_free[2], serial.size(),
+           moved_writes);
   if (moved_writes < 4)
     fail($sformatf("only %0d writes were accepted while their line's row was being moved",
                    moved_writes));
   if (epochs_done < 1) fail("the transition did not finish");
   foreach (res[i]) if (i % 4 == 0) void'(rd(i % PORTS, 8'(i % 8), pa_of(res[i]), 1));
   finish_test("dec_reloc_full");
+endtask
+
+// FAILED FILLS AFTER A RANDOM DRAW
+// With every data entry of slice 1 owned by a dirty line, a miss draws an
+// owned entry, so its evict pass must remove and write back one line before
+// the fill. The fills then fail, and each leaves its entry without an owner,
+// which a later miss of the test may draw and use as it is. A read returns the code and leaves
+// nothing resident, and a partial write is acknowledged and its bytes leave
+// as the write-out of ID 0x41. A second miss of each line fetches it again.
+task automatic t_dec_fill_err();
+  la_t lines[$];
+  la_t failed[$];
+  int s;
+  int evicted;
+  int outs;
+  dec_only("dec_fill_err");
+  start_block();
+  apb_wr(REG_IRQ_ENABLE, IRQ_ALL);
+  dn_log_en = 1;
+  s = 1;
+  dec_fill(s, DATA_DEPTH + DATA_DEPTH / 16, 1, lines);
+  evicted = 0;
+  outs = 0;
+  for (int i = 0; i < 16; i++) begin
+    dec_owner_t prior [int];
+    dec_owner_t gone [$];
+    bit here [la_t];
+    la_t x;
+    int log_start;
+    bit [1:0] code;
+    snapshot();
+    dec_owners(s, prior);
+    if (prior.size() < DATA_DEPTH - i)
+      fail($sformatf("miss %0d: %0d data entries owned, expected at least %0d", i, prior.size(),
+                     DATA_DEPTH - i));
+    x = rand_la(s);
+    code = i % 4 == 3 ? DECERR : SLVERR;
+    dn_rd_err[x] = code;
+    dn_rd_err_count[x] = 1;
+    log_start = dn_log.size();
+    if (i % 2 == 0) expect_resp(rd(i % PORTS, 8'(i), pa_of(x), 1), code);
+    else begin
+      bit out;
+      int start;
+      // the write is answered before its evict pass and fetch, so the block
+      // can look idle before the write-out starts
+      expect_resp(wr(i % PORTS, 8'(i), pa_of(x) + 16, 0, 3), OKAY);
+      start = int'(cycle);
+      do begin
+        @(posedge clk);
+        out = 0;
+        for (int j = log_start; j < dn_log.size(); j++)
+          if (dn_log[j].write && dn_log[j].id == MID_ERROUT && dn_log[j].addr[39:6] == x) out = 1;
+      end while (!out && int'(cycle) - start < 5000);
+    end
+    wait_idle();
+    snapshot();
+    dec2_present(s, here);
+    foreach (prior[d]) if (!here.exists(prior[d].la)) gone.push_back(prior[d]);
+    if (here.exists(x)) fail($sformatf("miss %0d: line %09x resident after its failed fill", i, x));
+    if (gone.size() > 1)
+      fail($sformatf("miss %0d: %0d lines left the slice, expected the owner of the drawn entry", i,
+                     gone.size()));
+    foreach (gone[k]) begin
+      bit wrote;
+      wrote = 0;
+      for (int j = log_start; j < dn_log.size(); j++)
+        if (dn_log[j].write && dn_log[j].addr[39:6] == gone[k].la) wrote = 1;
+      if (!wrote) fail($sformatf("miss %0d: dirty owner %09x left without a writeback", i, gone[k].la));
+      evicted++;
+    end
+    if (i % 2 == 1) begin
+      bit found;
+      found = 0;
+      for (int j = log_start; j < dn_log.size(); j++)
+        if (dn_log[j].write && dn_log[j].id == MID_ERROUT && dn_log[j].addr[39:6] == x) found = 1;
+      if (!found) fail($sformatf("miss %0d: no write-out with ID 0x41 after the failed fill", i));
+      else outs++;
+    end
+    failed.push_back(x);
+  end
+  apb_wr(REG_IRQ_STATUS, IRQ_ALL);
+  $display("dec_fill_err: 16 failed fills, %0d owners evicted and written back, %0d write-outs",
+           evicted, outs);
+  if (evicted < 12) fail($sformatf("only %0d of 16 failed fills had drawn an owned entry", evicted));
+  foreach (failed[i]) expect_resp(rd(i % PORTS, 8'(i), pa_of(failed[i]), 1), OKAY);
+  wait_idle();
+  foreach (lines[i]) if (i % 16 == 0) void'(rd(i % PORTS, 8'(i % 8), pa_of(lines[i]), 1));
+  finish_test("dec_fill_err");
 endtask
 
 // DISPATCH
@@ -675,6 +842,7 @@ task automatic run_test_dec2(string name, output bit found);
     "dec_caps_own": t_dec_caps_own();
     "dec_mnt_walks": t_dec_mnt_walks();
     "dec_reloc_full": t_dec_reloc_full();
+    "dec_fill_err": t_dec_fill_err();
     default: found = 0;
   endcase
 endtask
