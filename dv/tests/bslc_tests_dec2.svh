@@ -28,11 +28,13 @@ task automatic dec2_find(int s, int want0, int want1, int count, ref la_t found[
 endtask
 
 // lines resident in one slice in the last snapshot
-function automatic void dec2_present(int s, output bit here [la_t]);
-  here.delete();
+bit dec2_here [la_t];
+
+function automatic void dec2_present(int s);
+  dec2_here.delete();
   for (int b = 0; b < loop_banks; b++)
     for (int r = 0; r < loop_rows; r++)
-      if (tag_img[s][b][r][TE_VALID_BIT]) here[la_of(s, tag_img[s][b][r][31:0])] = 1;
+      if (tag_img[s][b][r][TE_VALID_BIT]) dec2_here[la_of(s, tag_img[s][b][r][31:0])] = 1;
 endfunction
 
 // tag location named by a reverse-pointer word, as bank * ROWS + row; -1 if invalid
@@ -65,7 +67,6 @@ task automatic dec2_batch(int s, la_t batch[$], bit dirty, string what, bit stri
   tag_word_t tags_before [TAG_BANKS][ROWS];
   rp_word_t rp_before [DATA_DEPTH];
   bit taken [int];
-  bit here [la_t];
   int errs;
   int log_start;
   snapshot();
@@ -78,7 +79,7 @@ task automatic dec2_batch(int s, la_t batch[$], bit dirty, string what, bit stri
   else install_clean(batch);
   wait_idle();
   snapshot();
-  dec2_present(s, here);
+  dec2_present(s);
   errs = 0;
   foreach (batch[i]) begin
     where_t w;
@@ -88,8 +89,8 @@ task automatic dec2_batch(int s, la_t batch[$], bit dirty, string what, bit stri
       wrote = 0;
       for (int k = log_start; k < dn_log.size(); k++)
         if (dn_log[k].write && dn_log[k].addr[39:6] == batch[i]) wrote = 1;
-      if ((strict || (dirty && !wrote)) && errs++ < 8)
-        fail($sformatf("%s: line %09x not resident after its miss%s", what, batch[i],
+      if ((strict || (dirty && !wrote)))
+        dec2_err(errs, $sformatf("%s: line %09x not resident after its miss%s", what, batch[i],
                        dirty && !wrote ? ", and not written back" : ""));
       dec2_batch_evicted++;
       continue;
@@ -100,13 +101,15 @@ task automatic dec2_batch(int s, la_t batch[$], bit dirty, string what, bit stri
     where_t w;
     bit [287:0] rp;
     int loc;
+    la_t owner_la;
     w = find_line(batch[i]);
     if (!w.found) continue;
     if (prior.exists(w.dent)) begin
       if (prior[w.dent].bank == w.bank && prior[w.dent].row == w.row) dec2_replaced++;
       else dec2_owner_back++;
-      if (here.exists(prior[w.dent].la) && errs++ < 8)
-        fail($sformatf("%s: line %09x kept its place although its data entry %0d went to %09x",
+      owner_la = prior[w.dent].la;
+      if (dec2_here.exists(owner_la))
+        dec2_err(errs, $sformatf("%s: line %09x kept its place although its data entry %0d went to %09x",
                        what, prior[w.dent].la, w.dent, batch[i]));
       continue;
     end
@@ -117,19 +120,31 @@ task automatic dec2_batch(int s, la_t batch[$], bit dirty, string what, bit stri
     else if (!tags_before[loc/ROWS][loc%ROWS][TE_VALID_BIT]) dec2_owner_invalid++;
     else begin
       bit [287:0] word;
+      int its_dent;
       dec2_owner_elsewhere++;
       word = 288'(tags_before[loc/ROWS][loc%ROWS]);
-      if (!here.exists(la_of(s, word[31:0])) && !taken.exists(dent_of(loc / ROWS, loc % ROWS, word)) &&
-          errs++ < 8)
-        fail($sformatf("%s: line %09x left when entry %0d, whose stale pointer named its location, was drawn",
+      owner_la = la_of(s, word[31:0]);
+      its_dent = dent_of(loc / ROWS, loc % ROWS, word);
+      if (!dec2_here.exists(owner_la) && !taken.exists(its_dent))
+        dec2_err(errs, $sformatf("%s: line %09x left when entry %0d, whose stale pointer named its location, was drawn",
                        what, la_of(s, word[31:0]), w.dent));
     end
   end
-  foreach (prior[d])
-    if (!taken.exists(d) && !here.exists(prior[d].la) && errs++ < 8)
-      fail($sformatf("%s: line %09x left the slice and no new line took its data entry %0d", what,
+  foreach (prior[d]) begin
+    la_t owner_la;
+    owner_la = prior[d].la;
+    if (!taken.exists(d) && !dec2_here.exists(owner_la))
+      dec2_err(errs, $sformatf("%s: line %09x left the slice and no new line took its data entry %0d", what,
                      prior[d].la, d));
+  end
 endtask
+
+// the first eight failures of a batch are printed, later ones only counted
+function automatic void dec2_err(inout int errs, input string msg);
+  if (errs < 8) fail(msg);
+  else errors++;
+  errs++;
+endfunction
 
 function automatic void dec2_owner_clear();
   dec2_owner_back = 0;
@@ -245,7 +260,6 @@ task automatic t_dec_skew_choice();
     dec_owner_t prior [int];
     dec_owner_t gone [$];
     int gone_dent [$];
-    bit here [la_t];
     where_t wx;
     where_t wy;
     int log_start;
@@ -264,14 +278,17 @@ task automatic t_dec_skew_choice();
     wait_idle();
     dn_rd_lat[s] = 100;
     snapshot();
-    dec2_present(s, here);
+    dec2_present(s);
     wx = find_line(both[23]);
     wy = find_line(both[24]);
-    foreach (prior[d])
-      if (!here.exists(prior[d].la)) begin
+    foreach (prior[d]) begin
+      la_t owner_la;
+      owner_la = prior[d].la;
+      if (!dec2_here.exists(owner_la)) begin
         gone.push_back(prior[d]);
         gone_dent.push_back(d);
       end
+    end
     if (!wx.found || !wy.found)
       fail($sformatf("held location: read miss resident %0d, write miss resident %0d", wx.found,
                      wy.found));
@@ -384,9 +401,8 @@ task automatic t_dec_le5_slice();
   snapshot();
   survivors = 0;
   begin
-    bit here [la_t];
-    dec2_present(s, here);
-    foreach (lines[i]) if (!dec2_touched.exists(lines[i]) && here.exists(lines[i])) survivors++;
+    dec2_present(s);
+    foreach (lines[i]) if (!dec2_touched.exists(lines[i]) && dec2_here.exists(lines[i])) survivors++;
   end
   if (survivors != 0)
     fail($sformatf("%0d lines untouched since the start survived the whole-cache invalidate",
@@ -437,7 +453,6 @@ task automatic t_dec_caps_own();
     dec_owner_t prior [int];
     int part_dent [$];
     int mine_dent [$];
-    bit here [la_t];
     la_t la;
     where_t w;
     int gone;
@@ -463,9 +478,13 @@ task automatic t_dec_caps_own();
     wait_idle();
     locate(la, w);
     if (!w.found) continue;
-    dec2_present(s, here);
+    dec2_present(s);
     gone = 0;
-    foreach (prior[d]) if (!here.exists(prior[d].la)) gone++;
+    foreach (prior[d]) begin
+      la_t owner_la;
+      owner_la = prior[d].la;
+      if (!dec2_here.exists(owner_la)) gone++;
+    end
     if (part_dent.size() >= 8 && mine_dent.size() > 0) begin
       bit ok;
       ok = 0;
@@ -560,6 +579,104 @@ task automatic t_dec_mnt_walks();
   u_key.hold = 0;
   set_backpressure(100);
   finish_test("dec_mnt_walks");
+endtask
+
+// MAINTENANCE AT FULL OCCUPANCY UNDER MISSES
+// Every data entry of every slice is owned, so the misses of the traffic
+// draw owned entries and evict their owners while the walk runs, and some
+// walk steps meet a line whose entry a miss has drawn. A line that no request
+// touched may then have left through such a draw, but a line in scope that
+// is still resident must have been acted on, and one outside the scope must
+// be as it was.
+task automatic dec2_mnt_full_round(int op, int scope, int lines);
+  la_t base;
+  la_t pool[$];
+  la_t hot[$];
+  la_t own[$];
+  bit used [la_t];
+  bit touched [la_t];
+  mnt_req_t r;
+  bit [3:0] part;
+  int covered;
+  int outside;
+  int evicted;
+  part = 4'd5;
+  base = rand_la() & ~34'h1FFF;
+  while (pool.size() < 160) begin
+    la_t la;
+    if (pool.size() < 120) la = base + 128 + la_t'($urandom_range(lines - 1));
+    else if ($urandom_range(1)) la = base + la_t'($urandom_range(127));
+    else la = base + 128 + la_t'(lines) + la_t'($urandom_range(127));
+    if (used.exists(la)) continue;
+    used[la] = 1;
+    pool.push_back(la);
+  end
+  mnt_install(pool, part);
+  wait_idle();
+  mnt_snapshot();
+  for (int i = 0; i < 24; i++) hot.push_back(pool[$urandom_range(pool.size() - 1)]);
+  for (int i = 0; i < 48; i++) hot.push_back(rand_la());
+  foreach (hot[i]) if (i % 2 == 0) own.push_back(hot[i]);
+  r = mnt_req(op, scope, part, base + 128, base + 127 + la_t'(lines));
+  mnt_touch_from = next_serial;
+  fork
+    mnt_traffic(hot, own, part, scope == MNT_PART, 200);
+    begin
+      wait_cycles(20);
+      if (scope == MNT_PART) mnt_run(r, mnt_limit, 0, own);
+      else mnt_run(r, mnt_limit, 0, hot);
+    end
+  join
+  wait_idle();
+  mnt_touched(touched);
+  snapshot();
+  covered = 0;
+  outside = 0;
+  evicted = 0;
+  foreach (mnt_before[la]) begin
+    where_t w;
+    if (touched.exists(la)) continue;
+    w = find_line(la);
+    if (mnt_covers(r, la, mnt_before[la].part)) begin
+      covered++;
+      if (!w.found) evicted += op == MNT_CLEAN;
+      else if (op != MNT_CLEAN)
+        fail($sformatf("%s: line %09x is still resident", mnt_name(r), la));
+      else if (w.dirty) fail($sformatf("%s: line %09x is still dirty", mnt_name(r), la));
+    end else begin
+      outside++;
+      if (!w.found) evicted++;
+      else if (w.dirty != mnt_before[la].dirty || w.part != mnt_before[la].part)
+        fail($sformatf("%s: line %09x outside the scope went from dirty %0d partition %0d to dirty %0d partition %0d",
+                       mnt_name(r), la, mnt_before[la].dirty, mnt_before[la].part, w.dirty, w.part));
+    end
+  end
+  $display("%s at full occupancy: %0d untouched lines in scope, %0d outside, %0d evicted by draws during the operation",
+           mnt_name(r), covered, outside, evicted);
+  if (covered < 8)
+    fail($sformatf("%s: only %0d untouched lines in scope", mnt_name(r), covered));
+  // an invalidating operation on the whole cache leaves no untouched line to tell
+  if (evicted == 0 && (op == MNT_CLEAN || scope != MNT_ALL))
+    fail($sformatf("%s: no untouched line was evicted by a draw during the operation", mnt_name(r)));
+  residency_walk();
+endtask
+
+task automatic t_dec_mnt_full();
+  la_t lines[$];
+  dec_only("dec_mnt_full");
+  start_block();
+  for (int m = 0; m < SLICES; m++) dn_rd_lat[m] = 40;
+  for (int i = 0; i < SLICES * (DATA_DEPTH + DATA_DEPTH / 16); i++) lines.push_back(rand_la());
+  install_clean(lines);
+  wait_idle(100 * lines.size());
+  for (int m = 0; m < SLICES; m++) dn_rd_lat[m] = 100;
+  set_backpressure(80);
+  dec2_mnt_full_round(MNT_CLEAN, MNT_ALL, 256);
+  dec2_mnt_full_round(MNT_CLEAN_INV, MNT_PART, 256);
+  dec2_mnt_full_round(MNT_INVAL, MNT_RANGE, 4100);
+  dec2_mnt_full_round(MNT_CLEAN_INV, MNT_ALL, 256);
+  set_backpressure(100);
+  finish_test("dec_mnt_full");
 endtask
 
 // RELOCATION OF A FULL SLICE WITH WRITES IN PLACE
@@ -658,7 +775,6 @@ task automatic t_dec_reloc_full();
   evicted_free = '{0, 0, 0};
   steps = 0;
   while (in_transition && reloc_ptr[s] < ROWS && steps < 2 * ROWS) begin
-    bit here [la_t];
     bit had [la_t];
     int at [la_t];
     int p;
@@ -693,12 +809,12 @@ task automatic t_dec_reloc_full();
     wait_reloc_quiet();
     q = in_transition ? reloc_ptr[s] : ROWS;
     snapshot();
-    dec2_present(s, here);
+    dec2_present(s);
     foreach (had[la]) begin
       bit [287:0] word;
       la_t mover;
       int free;
-      if (here.exists(la)) continue;
+      if (dec2_here.exists(la)) continue;
       evicted++;
       word = 288'(tag_img[s][at[la]/ROWS][at[la]%ROWS]);
       mover = la_of(s, word[31:0]);
@@ -724,11 +840,13 @@ task automatic t_dec_reloc_full();
   moved_writes = 0;
   foreach (serial[i]) begin
     int r;
+    int r_next;
     longint unsigned t;
     r = row_of[target[i]];
+    r_next = r + 1;
     t = txn[serial[i]].t_addr;
     if (!dec2_step_at.exists(r) || t < dec2_step_at[r] || t + 4 < dec2_trace_base) continue;
-    if (dec2_step_at.exists(r + 1) && t >= dec2_step_at[r+1]) continue;
+    if (dec2_step_at.exists(r_next) && t >= dec2_step_at[r_next]) continue;
     if (t + 4 - dec2_trace_base < dec2_busy_trace.size() && dec2_busy_trace[t+4-dec2_trace_base])
       moved_writes++;
   end
@@ -767,7 +885,6 @@ task automatic t_dec_fill_err();
   for (int i = 0; i < 16; i++) begin
     dec_owner_t prior [int];
     dec_owner_t gone [$];
-    bit here [la_t];
     la_t x;
     int log_start;
     bit [1:0] code;
@@ -798,9 +915,13 @@ task automatic t_dec_fill_err();
     end
     wait_idle();
     snapshot();
-    dec2_present(s, here);
-    foreach (prior[d]) if (!here.exists(prior[d].la)) gone.push_back(prior[d]);
-    if (here.exists(x)) fail($sformatf("miss %0d: line %09x resident after its failed fill", i, x));
+    dec2_present(s);
+    foreach (prior[d]) begin
+      la_t owner_la;
+      owner_la = prior[d].la;
+      if (!dec2_here.exists(owner_la)) gone.push_back(prior[d]);
+    end
+    if (dec2_here.exists(x)) fail($sformatf("miss %0d: line %09x resident after its failed fill", i, x));
     if (gone.size() > 1)
       fail($sformatf("miss %0d: %0d lines left the slice, expected the owner of the drawn entry", i,
                      gone.size()));
@@ -843,6 +964,7 @@ task automatic run_test_dec2(string name, output bit found);
     "dec_mnt_walks": t_dec_mnt_walks();
     "dec_reloc_full": t_dec_reloc_full();
     "dec_fill_err": t_dec_fill_err();
+    "dec_mnt_full": t_dec_mnt_full();
     default: found = 0;
   endcase
 endtask
