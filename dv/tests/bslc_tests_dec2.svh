@@ -722,9 +722,11 @@ task automatic t_dec_reloc_full();
   int moved_writes;
   int evicted;
   int evicted_free [3];
+  int evicted_dirty;
   int steps;
   dec_only("dec_reloc_full");
   start_block();
+  dn_log_en = 1;
   s = 0;
   dn_rd_lat[s] = 40;
   dec_fill(s, DATA_DEPTH + DATA_DEPTH / 16, 0, lines);
@@ -772,6 +774,7 @@ task automatic t_dec_reloc_full();
   end
   wait_idle();
   evicted = 0;
+  evicted_dirty = 0;
   evicted_free = '{0, 0, 0};
   steps = 0;
   while (in_transition && reloc_ptr[s] < ROWS && steps < 2 * ROWS) begin
@@ -779,9 +782,11 @@ task automatic t_dec_reloc_full();
     int at [la_t];
     int p;
     int q;
+    int log_start;
     wait_reloc_quiet();
     if (!in_transition) break;
     p = reloc_ptr[s];
+    log_start = dn_log.size();
     snapshot();
     for (int b = 0; b < loop_banks; b++)
       for (int r = 0; r < loop_rows; r++) begin
@@ -816,6 +821,14 @@ task automatic t_dec_reloc_full();
       int free;
       if (dec2_here.exists(la)) continue;
       evicted++;
+      if (dec2_before[at[la]/ROWS][at[la]%ROWS][TE_DIRTY_BIT]) begin
+        bit wrote;
+        wrote = 0;
+        for (int j = log_start; j < dn_log.size(); j++)
+          if (dn_log[j].write && dn_log[j].addr[39:6] == la) wrote = 1;
+        if (!wrote) fail($sformatf("dirty line %09x left through a move without a writeback", la));
+        evicted_dirty++;
+      end
       word = 288'(tag_img[s][at[la]/ROWS][at[la]%ROWS]);
       mover = la_of(s, word[31:0]);
       if (!word[TE_VALID_BIT] || !at.exists(mover) || at[mover] % ROWS < p ||
@@ -850,9 +863,9 @@ task automatic t_dec_reloc_full();
     if (t + 4 - dec2_trace_base < dec2_busy_trace.size() && dec2_busy_trace[t+4-dec2_trace_base])
       moved_writes++;
   end
-  $display("dec_reloc_full: %0d steps, %0d lines evicted by moves (%0d, %0d and %0d with 0, 1 and 2 invalid candidates before the step), %0d partial writes, %0d of them accepted after their row's capture while relocation was busy",
-           steps, evicted, evicted_free[0], evicted_free[1], evicted_free[2], serial.size(),
-           moved_writes);
+  $display("dec_reloc_full: %0d steps, %0d lines evicted by moves (%0d dirty; %0d, %0d and %0d with 0, 1 and 2 invalid candidates before the step), %0d partial writes, %0d of them accepted after their row's capture while relocation was busy",
+           steps, evicted, evicted_dirty, evicted_free[0], evicted_free[1], evicted_free[2],
+           serial.size(), moved_writes);
   if (moved_writes < 4)
     fail($sformatf("only %0d writes were accepted while their line's row was being moved",
                    moved_writes));
