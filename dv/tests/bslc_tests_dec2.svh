@@ -162,6 +162,31 @@ function automatic string dec2_owner_str();
                    dec2_owner_self, dec2_owner_none, dec2_batch_evicted);
 endfunction
 
+// one miss of the kind k % 3 (full-line write, read, partial write) in
+// partition user, after which the block is idle. A partial write is answered
+// before its fetch, so the fetch is waited for as well.
+task automatic dec2_miss(int k, la_t la, bit [3:0] user = 0);
+  int port;
+  port = k % PORTS;
+  case (k % 3)
+    0: void'(wr(port, 8'(k % 16), pa_of(la), 1, 5, INCR, CACHE_WBACK, user));
+    1: void'(rd(port, 8'(k % 16), pa_of(la), 1, 5, INCR, CACHE_WBACK, user));
+    default: begin
+      int start;
+      void'(wr(port, 8'(k % 16), pa_of(la) + 8 * $urandom_range(7), 0, 3, INCR, CACHE_WBACK, user));
+      start = int'(cycle);
+      while (dn_fill_done.exists(la) ? dn_fill_done[la] < longint'(start) : 1) begin
+        @(posedge clk);
+        if (int'(cycle) - start > 5000) begin
+          fail($sformatf("no fill of line %09x within 5,000 cycles of its partial write", la));
+          break;
+        end
+      end
+    end
+  endcase
+  wait_idle();
+endtask
+
 // reset with the same key, so that every line keeps its rows
 task automatic dec2_reset();
   wait_idle();
@@ -179,7 +204,8 @@ task automatic dec2_reset();
 endtask
 
 // SKEW CHOICE
-// Lines of rows r0 (skew 0) and r1 (skew 1) fill both rows one at a time:
+// Lines of rows r0 (skew 0) and r1 (skew 1) fill both rows one at a time,
+// by misses of the three kinds in turn:
 // each goes to the skew with more invalid tags and a tie goes either way.
 // Lines that share only the full row of one skew then go to the other. With
 // one invalid tag left, a read miss takes it and holds it for a slow fill, and
@@ -217,8 +243,7 @@ task automatic t_dec_skew_choice();
     snapshot();
     inv0 = dec_skew_invalid(s, 0, r0);
     inv1 = dec_skew_invalid(s, 1, r1);
-    void'(wr(i % PORTS, 8'(i), pa_of(both[i]), 1));
-    wait_idle();
+    dec2_miss(i, both[i]);
     locate(both[i], w);
     if (!w.found) continue;
     skew = w.bank / DEC_WAYS;
@@ -243,8 +268,7 @@ task automatic t_dec_skew_choice();
     inv0 = dec_skew_invalid(s, 0, dec_skew_row(only1[i], 0));
     inv1 = dec_skew_invalid(s, 1, dec_skew_row(only1[i], 1));
     if ((inv0 == 0) != (inv1 == 0)) full_cases++;
-    void'(wr(i % PORTS, 8'(i), pa_of(only1[i]), 1));
-    wait_idle();
+    dec2_miss(i, only1[i]);
     locate(only1[i], w);
     if (!w.found) continue;
     skew = w.bank / DEC_WAYS;
@@ -474,8 +498,7 @@ task automatic t_dec_caps_own();
         if (rows[prior[part_dent[k]].bank/DEC_WAYS] == prior[part_dent[k]].row)
           mine_dent.push_back(part_dent[k]);
     end while (i % 2 == 0 && mine_dent.size() == 0 && ++tries < 100000);
-    void'(wr(i % PORTS, 8'(i), pa_of(la), 1, 5, INCR, CACHE_WBACK, 4'd1));
-    wait_idle();
+    dec2_miss(i, la, 4'd1);
     locate(la, w);
     if (!w.found) continue;
     dec2_present(s);
