@@ -205,8 +205,8 @@ endtask
 
 // SKEW CHOICE
 // Lines of rows r0 (skew 0) and r1 (skew 1) fill both rows one at a time,
-// by misses of the three kinds in turn:
-// each goes to the skew with more invalid tags and a tie goes either way.
+// by misses of the three kinds in turn. Each goes to the skew with more
+// invalid tags, and a tie goes either way.
 // Lines that share only the full row of one skew then go to the other. With
 // one invalid tag left, a read miss takes it and holds it for a slow fill, and
 // a full-line write of the same rows must replace a valid line in place,
