@@ -703,14 +703,19 @@ task automatic t_dec_mnt_full();
 endtask
 
 // RELOCATION OF A FULL SLICE WITH WRITES IN PLACE
-// Every data entry of slice 0 is owned, so some rows hold more than 16 lines
-// over both skews, and each capture of such a row moves all of them at once.
-// Each step sends one read, which completes a period of four accesses and
-// starts the capture of the row the pointer is on, and then three partial
-// writes to lines of that row, so that some meet their line in motion. The
-// writes are the first three accesses of the next period. Between steps, at quiet points, every line that
-// left the slice must have made room for a line moved in the step whose
-// candidates held at most two invalid tags before it.
+// Every data entry of slice 0 is owned and a third of its lines are dirty,
+// so some rows hold more than 16 lines over both skews, and each capture of
+// such a row moves all of them at once. Each step sends one read, which
+// completes a period of four accesses and starts the capture of the row the
+// pointer is on, and then three partial writes to lines of that row, which
+// are the first three accesses of the next period, so that some meet their
+// line in motion. Memory answers writes after 200 cycles during the steps,
+// and every line whose writeback a move starts gets a partial write at once,
+// which meets that writeback in flight. At the quiet point after a step, a
+// line that left the slice must have been written back if dirty, and must
+// have lost its data entry to a line that missed in the step, or have moved
+// itself, or have made room for a line moved in the step whose candidates
+// held at most two invalid tags before it.
 longint unsigned dec2_step_at [int];   // cycle at which slice 0's pointer left a row
 bit dec2_busy_trace [$];               // sl_reloc_busy of slice 0 from dec2_trace_base on
 longint unsigned dec2_trace_base;
@@ -746,7 +751,12 @@ task automatic t_dec_reloc_full();
   int evicted;
   int evicted_free [3];
   int evicted_dirty;
+  int evicted_drawn;
+  int evicted_moved;
   int steps;
+  int wb_serial[$];
+  la_t wb_line[$];
+  int wb_met;
   dec_only("dec_reloc_full");
   start_block();
   dn_log_en = 1;
@@ -773,6 +783,10 @@ task automatic t_dec_reloc_full();
            res.size(), s, worst, over);
   if (over == 0) fail("no row holds more than 16 lines at full occupancy");
 
+  // a third of the lines dirty, so that some moves push out dirty lines
+  foreach (res[i]) if (i % 3 == 0) void'(wr(i % PORTS, 8'(i % 8), pa_of(res[i]), 1));
+  wait_idle();
+
   rk_setup(4);
   rk_start({$urandom, $urandom, $urandom, $urandom});
   dec2_busy_trace.delete();
@@ -798,9 +812,13 @@ task automatic t_dec_reloc_full();
   wait_idle();
   evicted = 0;
   evicted_dirty = 0;
+  evicted_drawn = 0;
+  evicted_moved = 0;
   evicted_free = '{0, 0, 0};
   steps = 0;
+  dn_wr_lat[s] = 200;
   while (in_transition && reloc_ptr[s] < ROWS && steps < 2 * ROWS) begin
+    dec_owner_t own_now [int];
     bit had [la_t];
     int at [la_t];
     int p;
@@ -833,31 +851,81 @@ task automatic t_dec_reloc_full();
       serial.push_back(wr(k, 8'(k), pa_of(la) + 8 * $urandom_range(7), 0, 3));
       target.push_back(la);
     end
+    begin
+      int seen;
+      int start;
+      int sent;
+      seen = log_start;
+      sent = 0;
+      start = int'(cycle);
+      while ((!all_done() || seen < dn_log.size()) && int'(cycle) - start < 20000) begin
+        while (seen < dn_log.size()) begin
+          la_t v;
+          v = dn_log[seen].addr[39:6];
+          if (dn_log[seen].write && slice_of(v) == s && dn_log[seen].id != MID_ERROUT &&
+              sent < 3) begin
+            sent++;
+            wb_serial.push_back(wr(seen % PORTS, 8'(4 + seen % 4),
+                                   pa_of(v) + 8 * $urandom_range(7), 0, 3));
+            wb_line.push_back(v);
+          end
+          seen++;
+        end
+        @(posedge clk);
+      end
+    end
     wait_idle();
     wait_reloc_quiet();
     q = in_transition ? reloc_ptr[s] : ROWS;
     snapshot();
     dec2_present(s);
+    dec_owners(s, own_now);
     foreach (had[la]) begin
       bit [287:0] word;
       la_t mover;
       int free;
+      bit redrawn;
       if (dec2_here.exists(la)) continue;
       evicted++;
+      // A line whose data entry a line that missed in the step now owns was
+      // the owner of a draw or the victim of a fill in place. A captured line
+      // may have moved and then made room for another move of the step.
+      begin
+        int d;
+        d = dent_of(at[la] / ROWS, at[la] % ROWS, 288'(dec2_before[at[la]/ROWS][at[la]%ROWS]));
+        redrawn = 0;
+        if (own_now.exists(d)) begin
+          la_t taker;
+          taker = own_now[d].la;
+          if (!at.exists(taker)) redrawn = 1;
+          else if (dent_of(at[taker] / ROWS, at[taker] % ROWS,
+                           288'(dec2_before[at[taker]/ROWS][at[taker]%ROWS])) != d)
+            redrawn = 1;
+        end
+      end
       if (dec2_before[at[la]/ROWS][at[la]%ROWS][TE_DIRTY_BIT]) begin
         bit wrote;
         wrote = 0;
         for (int j = log_start; j < dn_log.size(); j++)
           if (dn_log[j].write && dn_log[j].addr[39:6] == la) wrote = 1;
-        if (!wrote) fail($sformatf("dirty line %09x left through a move without a writeback", la));
+        if (!wrote) fail($sformatf("dirty line %09x left the slice without a writeback", la));
         evicted_dirty++;
+      end
+      if (redrawn) begin
+        evicted_drawn++;
+        continue;
+      end
+      if (at[la] % ROWS >= p && at[la] % ROWS < q) begin
+        evicted_moved++;
+        continue;
       end
       word = 288'(tag_img[s][at[la]/ROWS][at[la]%ROWS]);
       mover = la_of(s, word[31:0]);
       if (!word[TE_VALID_BIT] || !at.exists(mover) || at[mover] % ROWS < p ||
           at[mover] % ROWS >= q) begin
-        fail($sformatf("rows %0d to %0d: line %09x left, and its location holds no line moved from them",
-                       p, q - 1, la));
+        fail($sformatf("rows %0d to %0d: line %09x left from bank %0d row %0d, which now holds %s%09x (valid %0d), and no line that missed took its data entry",
+                       p, q - 1, la, at[la] / ROWS, at[la] % ROWS,
+                       at.exists(mover) ? "" : "the new line ", mover, word[TE_VALID_BIT]));
         continue;
       end
       free = dec2_move_free(mover, at[mover] / ROWS, at[mover] % ROWS + 1);
@@ -870,7 +938,20 @@ task automatic t_dec_reloc_full();
   end
   disable fork;
   wait_idle();
+  dn_wr_lat[s] = 100;
   if (in_transition) rk_finish();
+
+  // writes accepted between the AW and the B of their line's writeback
+  wb_met = 0;
+  foreach (wb_serial[i]) begin
+    longint unsigned b_at;
+    b_at = 0;
+    foreach (dn_b_log[j])
+      if (b_at == 0 && dn_b_log[j].addr[39:6] == wb_line[i] &&
+          dn_b_log[j].t >= txn[wb_serial[i]].t_issue)
+        b_at = dn_b_log[j].t;
+    if (b_at != 0 && txn[wb_serial[i]].t_addr < b_at) wb_met++;
+  end
 
   // writes accepted after the capture of their line's row while relocation ran
   moved_writes = 0;
@@ -886,9 +967,11 @@ task automatic t_dec_reloc_full();
     if (t + 4 - dec2_trace_base < dec2_busy_trace.size() && dec2_busy_trace[t+4-dec2_trace_base])
       moved_writes++;
   end
-  $display("dec_reloc_full: %0d steps, %0d lines evicted by moves (%0d dirty; %0d, %0d and %0d with 0, 1 and 2 invalid candidates before the step), %0d partial writes, %0d of them accepted after their row's capture while relocation was busy",
+  $display("dec_reloc_full: %0d steps, %0d lines left (%0d dirty), %0d, %0d and %0d for a move whose candidates held 0, 1 and 2 invalid tags, %0d for a line that missed, %0d after their own move; %0d partial writes, %0d of them accepted after their row's capture while relocation was busy, %0d of %0d writes to a pushed-out line accepted before the B of its writeback",
            steps, evicted, evicted_dirty, evicted_free[0], evicted_free[1], evicted_free[2],
-           serial.size(), moved_writes);
+           evicted_drawn, evicted_moved, serial.size(), moved_writes, wb_met, wb_serial.size());
+  if (wb_met < 4)
+    fail($sformatf("only %0d writes met the writeback of a line that a move pushed out", wb_met));
   if (moved_writes < 4)
     fail($sformatf("only %0d writes were accepted while their line's row was being moved",
                    moved_writes));
