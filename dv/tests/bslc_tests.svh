@@ -1739,6 +1739,7 @@ endtask
 `include "bslc_tests_err.svh"
 `include "bslc_tests_reach.svh"
 `include "bslc_tests_mntx.svh"
+`include "bslc_tests_dec2.svh"
 
 // GROUP SELECTION
 // A model built with BSLC_TB_GROUP_<NAME> dispatches that group alone, so that
@@ -1784,6 +1785,10 @@ endtask
 `define BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_MNTX
 `endif
+`ifdef BSLC_TB_GROUP_DEC2
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_DEC2
+`endif
 
 `ifndef BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_CORE
@@ -1796,6 +1801,7 @@ endtask
 `define BSLC_TB_RUN_ERR
 `define BSLC_TB_RUN_REACH
 `define BSLC_TB_RUN_MNTX
+`define BSLC_TB_RUN_DEC2
 `endif
 
 // CORE GROUP
@@ -1865,6 +1871,9 @@ task automatic run_test(string name);
 `endif
 `ifdef BSLC_TB_RUN_MNTX
   if (!found) run_test_mntx(name, found);
+`endif
+`ifdef BSLC_TB_RUN_DEC2
+  if (!found) run_test_dec2(name, found);
 `endif
   if (!found) begin
     fail($sformatf("unknown test %s", name));
