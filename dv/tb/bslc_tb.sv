@@ -24,6 +24,21 @@ module bslc_tb #(
     forever #5 clk = ~clk;
   end
 
+`ifdef VERILATOR
+  // The random start values of a Verilator run are set without an event. When
+  // the synchronized reset of the block starts low, the falling edge of rst_n
+  // does not reach the flops behind it, and they keep their start values up
+  // to the first clock edge, where silicon holds them in reset by the level.
+  // The assertions are therefore off for that first edge. The clock itself
+  // can fall at time zero, so the wait is for the first rise.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+`endif
+
   // UPSTREAM PORTS
   logic [4*8-1:0] s_axi_awid;
   logic [4*40-1:0] s_axi_awaddr;
