@@ -10,7 +10,7 @@ module bslc_sctl_bij_chk #(
     input logic               clk,
     input logic               rst_n,
     input logic               init_done,
-    input logic [   ST_W-1:0] tags        [BANKS*ROWS],
+    input logic [   ST_W-1:0] tags        [BANKS][0:ROWS-1],
     input logic [RP_ST_W-1:0] rptrs       [  16*ROWS],
     input logic [  MSHRS-1:0] mshr_evict_pending,
     input logic [        3:0] mshr_way    [    MSHRS],
@@ -84,7 +84,7 @@ module bslc_sctl_bij_chk #(
   assign probe_row  = ROW_W'(int'(probe) % ROWS);
   assign probe_skew = probe_bank >= WAYS;
   assign probe_way  = 4'(probe_bank % WAYS);
-  assign entry      = tags[probe];
+  assign entry      = tags[probe_bank][probe_row];
   assign fptr       = entry[BSLC_TE_FPTR_LSB+:DENT_W];
   assign rptr       = rptrs[fptr];
 
@@ -130,10 +130,9 @@ module bslc_sctl_bij_chk #(
 
 endmodule
 
-// This unpacked concatenation of more than 256 words in a port connection
-// makes version 5.052 of Verilator stop with an internal error, so its runs
-// leave this bind out.
-`ifndef VERILATOR
+// The tags are passed as one array per bank. A concatenation into a single
+// array of all locations makes version 5.052 of Verilator stop with an
+// internal error once it holds more than 256 words.
 bind bslc_sctl_dec bslc_sctl_bij_chk #(
     .ROWS   (ROWS),
     .MSHRS  (MSHRS),
@@ -213,4 +212,3 @@ bind bslc_sctl_dec bslc_sctl_resid_chk #(
         g_bank[23].u_tag_ram.mem
     })
 );
-`endif

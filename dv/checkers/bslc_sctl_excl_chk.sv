@@ -160,10 +160,9 @@ bind bslc_sctl bslc_sctl_excl_chk #(
     .q2           (u_core.u_dopq.dopq_second)
 );
 
-// This unpacked concatenation of more than 256 words in a port connection
-// makes version 5.052 of Verilator stop with an internal error, so its runs
-// leave this bind out.
-`ifndef VERILATOR
+// The tags are passed as one array per bank. A concatenation into a single
+// array of all locations makes version 5.052 of Verilator stop with an
+// internal error once it holds more than 256 words.
 bind bslc_sctl bslc_sctl_resid_chk #(
     .BANKS(16),
     .ROWS (ROWS),
@@ -191,4 +190,3 @@ bind bslc_sctl bslc_sctl_resid_chk #(
         g_bank[15].u_tag_ram.mem
     })
 );
-`endif

@@ -8,7 +8,7 @@ module bslc_sctl_resid_chk #(
     input logic            clk,
     input logic            rst_n,
     input logic            init_done,
-    input logic [ST_W-1:0] tags     [BANKS*ROWS]
+    input logic [ST_W-1:0] tags     [BANKS][0:ROWS-1]
 );
 
   `include "bslc_cfg.vh"
@@ -16,6 +16,7 @@ module bslc_sctl_resid_chk #(
 
   localparam int LOCS = BANKS * ROWS;
   localparam int LOC_W = $clog2(LOCS);
+  localparam int ROW_W = $clog2(ROWS);
   localparam int WORD_W = ST_W;
   localparam int DATA_W = ST_W - BSLC_TE_CHECK_W;
 
@@ -63,6 +64,12 @@ module bslc_sctl_resid_chk #(
   assign probe = probe_q;
 `endif
 
+  // The probe numbers the locations bank by bank. ROWS is a power of two, so
+  // the row is the low part.
+  logic [LOC_W-ROW_W-1:0] probe_bank;
+  logic [      ROW_W-1:0] probe_row;
+  assign {probe_bank, probe_row} = probe;
+
   // COMPARE
   // Above MAX_COMPARE locations the walk would cost too much simulation time,
   // so the check is left out at full size.
@@ -72,18 +79,21 @@ module bslc_sctl_resid_chk #(
     if (LOCS <= MAX_COMPARE) begin : g_check
       always_comb begin
         logic [ST_W-1:0] mine;
-        mine  = tags[probe];
+        mine  = tags[probe_bank][probe_row];
         twice = 1'b0;
-        for (int q = 0; q < LOCS; q++) begin
-          if (q != int'(probe) && mine[BSLC_TE_VALID_BIT] && tags[q][BSLC_TE_VALID_BIT] &&
-              tags[q][BSLC_TE_TAG_LSB+:BSLC_TAG_W] == mine[BSLC_TE_TAG_LSB+:BSLC_TAG_W])
+        for (int b = 0; b < BANKS; b++) begin
+          for (int r = 0; r < ROWS; r++) begin
+            if ((b != int'(probe_bank) || r != int'(probe_row)) && mine[BSLC_TE_VALID_BIT] &&
+                tags[b][r][BSLC_TE_VALID_BIT] &&
+                tags[b][r][BSLC_TE_TAG_LSB+:BSLC_TAG_W] == mine[BSLC_TE_TAG_LSB+:BSLC_TAG_W])
 `ifdef FORMAL
-            twice = 1'b1;
-`else
-            if (code_clean(mine, DATA_W, BSLC_TE_CHECK_W) &&
-                code_clean(tags[q], DATA_W, BSLC_TE_CHECK_W))
               twice = 1'b1;
+`else
+              if (code_clean(mine, DATA_W, BSLC_TE_CHECK_W) &&
+                  code_clean(tags[b][r], DATA_W, BSLC_TE_CHECK_W))
+                twice = 1'b1;
 `endif
+          end
         end
       end
 
@@ -92,9 +102,9 @@ module bslc_sctl_resid_chk #(
       else
         $error(
             "%m: line %08x resident twice, found from bank %0d row %0d",
-            $sampled(tags[probe][BSLC_TE_TAG_LSB+:BSLC_TAG_W]),
-            $sampled(probe) / ROWS,
-            $sampled(probe) % ROWS
+            $sampled(tags[probe_bank][probe_row][BSLC_TE_TAG_LSB+:BSLC_TAG_W]),
+            $sampled(probe_bank),
+            $sampled(probe_row)
         );
     end else begin : g_no_check
       assign twice = 1'b0;
