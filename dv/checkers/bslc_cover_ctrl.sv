@@ -54,9 +54,8 @@ module bslc_cover_decide (
     input logic lk_valid_s7,
     input logic lk_write,
     input logic lk_wfull,
-    input logic lk_err_miss,
+    input logic err_answer,
     input logic lk_poisoned,
-    input logic lk_act_retry,
     input logic loss,
     input logic over_cap_s7,
     input logic trk_line_hit,
@@ -65,7 +64,8 @@ module bslc_cover_decide (
 
   localparam string COVER_UNIT = "decide";
 
-  wire answered = lk_valid_s7 && lk_err_miss && !lk_act_retry;
+  // The decision makes an error read only for a poisoned line or lost data.
+  wire answered = lk_valid_s7 && err_answer;
 
   // ERROR ANSWERS
   `BSLC_COVER(err_poisoned_line, answered && lk_poisoned)
@@ -78,15 +78,33 @@ module bslc_cover_decide (
 
 endmodule
 
-module bslc_cover_pipe (
-    input logic clk,
-    input logic rst_n,
-    input logic raw_stall
+module bslc_cover_pipe #(
+    parameter int RSETS = 16,
+    parameter int ROW_W = 10
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   valid_s4,
+    input logic                   valid_s5,
+    input logic [RSETS*ROW_W-1:0] rows_s4,
+    input logic [RSETS*ROW_W-1:0] rows_s5,
+    input logic [           31:0] tag_s4,
+    input logic [           31:0] tag_s5
 );
 
   localparam string COVER_UNIT = "pipe";
 
-  `BSLC_COVER(corner_same_bank_row_back_to_back, raw_stall)
+  logic same_row;
+  always_comb begin
+    same_row = 1'b0;
+    for (int b = 0; b < RSETS; b++)
+      if (rows_s4[ROW_W*b+:ROW_W] == rows_s5[ROW_W*b+:ROW_W]) same_row = 1'b1;
+  end
+
+  // CORNER CASES
+  // Two lines enter one row of a bank on consecutive cycles.
+  `BSLC_COVER(corner_same_bank_row_back_to_back,
+              valid_s4 && valid_s5 && tag_s4 != tag_s5 && same_row)
 
 endmodule
 
@@ -103,6 +121,11 @@ module bslc_cover_dopq (
   `BSLC_COVER(dopq_lock, dopq_lock_s7)
 
 endmodule
+
+// BINDS
+// A name that the bound unit does not declare would become an undriven
+// implicit net, so implicit nets are off here.
+`default_nettype none
 
 bind bslc_sctl_retry bslc_cover_retry #(
     .DEPTH   (DEPTH),
@@ -122,10 +145,18 @@ bind bslc_sctl_retry bslc_cover_retry #(
     .trk_busy            (trk_busy)
 );
 
-bind bslc_sctl_pipe bslc_cover_pipe u_cover_pipe (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .raw_stall(raw_stall)
+bind bslc_sctl_pipe bslc_cover_pipe #(
+    .RSETS(RSETS),
+    .ROW_W(ROW_W)
+) u_cover_pipe (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .valid_s4(!pipe_s4_empty),
+    .valid_s5(pipe_v_s5_q),
+    .rows_s4 (pipe_rows_s4),
+    .rows_s5 (pipe_rows_s5_q),
+    .tag_s4  (pipe_op_s4[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W]),
+    .tag_s5  (pipe_op_s5_q[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W])
 );
 
 bind bslc_sctl_dopq bslc_cover_dopq u_cover_dopq (
@@ -134,3 +165,5 @@ bind bslc_sctl_dopq bslc_cover_dopq u_cover_dopq (
     .dopq_count  (dopq_count),
     .dopq_lock_s7(dopq_lock_s7)
 );
+
+`default_nettype wire

@@ -45,6 +45,11 @@ module bslc_cover_dec_reloc (
 
 endmodule
 
+// BINDS
+// A name that the bound unit does not declare would become an undriven
+// implicit net, so implicit nets are off here.
+`default_nettype none
+
 bind bslc_sctl_draw bslc_cover_draw #(
     .DENT_W(DENT_W),
     .MSHRS (MSHRS)
@@ -73,11 +78,13 @@ bind bslc_sctl_dec_decide bslc_cover_decide u_cover_decide (
     .lk_valid_s7 (lk_valid_s7),
     .lk_write    (lk_write),
     .lk_wfull    (lk_wfull),
-    .lk_err_miss (lk_err_miss),
+    .err_answer  (u_chain.lk_q2_valid &&
+                  u_chain.lk_q2[SCTL_Q_KIND_LSB+:SCTL_Q_KIND_W] == SCTL_DOP_RD_ERR),
     .lk_poisoned (lk_poisoned),
-    .lk_act_retry(lk_act_retry),
     .loss        (loss),
     .over_cap_s7 (over_cap_s7),
     .trk_line_hit(trk_line_match_s7 != '0),
     .wbt_hit     (wbt_match_s7 != '0)
 );
+
+`default_nettype wire

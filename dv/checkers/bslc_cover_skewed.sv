@@ -1,13 +1,18 @@
 // Cover points bound in the skewed build only.
+
+// A name that the bound unit does not declare would become an undriven
+// implicit net, so implicit nets are off here.
+`default_nettype none
+
 bind bslc_sctl_decide bslc_cover_decide u_cover_decide (
     .clk         (clk),
     .rst_n       (rst_n),
     .lk_valid_s7 (lk_valid_s7),
-    .lk_write    (lk_write),
+    .lk_write    (u_chain.lk_write),
     .lk_wfull    (lk_wfull),
-    .lk_err_miss (lk_err_miss),
+    .err_answer  (u_chain.lk_q2_valid &&
+                  u_chain.lk_q2[SCTL_Q_KIND_LSB+:SCTL_Q_KIND_W] == SCTL_DOP_RD_ERR),
     .lk_poisoned (lk_poisoned),
-    .lk_act_retry(lk_act_retry),
     .loss        (loss),
     .over_cap_s7 (over_cap_s7),
     .trk_line_hit(trk_line_match_s7 != '0),
@@ -15,7 +20,9 @@ bind bslc_sctl_decide bslc_cover_decide u_cover_decide (
 );
 
 bind bslc_sdat_swap bslc_cover_sdat_swap u_cover_swap (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .load (load)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .dest_write(dest_write)
 );
+
+`default_nettype wire

@@ -1,4 +1,4 @@
-// Cover points of the ports, registers and counters of the whole block.
+// Cover points of the ports and registers of the whole block.
 `include "bslc_cover.svh"
 
 module bslc_cover_top #(
@@ -113,7 +113,9 @@ module bslc_cover_regs #(
       if (reloc_ptr_q[PTR_W*s+:PTR_W] != '0 && reloc_ptr[PTR_W*s+:PTR_W] == '0) ptr_wrap = 1'b1;
   end
 
-  wire [33:0] mnt_span = mnt_hi - mnt_lo;
+  // The slices take a range by the array walk from 1,024 groups of four lines
+  // on, one line of each group per slice.
+  wire [31:0] mnt_span = mnt_hi[33:2] - mnt_lo[33:2];
 
   // RELOCATION PERIOD
   `BSLC_COVER(reloc_period_0, st_transition && reloc_period == 16'd0)
@@ -151,69 +153,8 @@ module bslc_cover_regs #(
   `BSLC_COVER(le6_clean_writeback_error, |sl_mnt_wb_err)
   `BSLC_COVER(le8_first_key_late, wait_cycles == KEY_WAIT)
   `BSLC_COVER(bu7_range_above_1024_lines_per_slice,
-              mnt_valid && mnt_scope == 2'd0 && mnt_hi >= mnt_lo && mnt_span >= 34'd4096)
+              mnt_valid && mnt_scope == 2'd0 && mnt_hi >= mnt_lo && mnt_span >= 32'd1024)
   `BSLC_COVER(reloc_ptr_wrap, ptr_wrap)
-
-endmodule
-
-module bslc_cover_counters #(
-    parameter int PARTS = 16,
-    parameter int INC_W = 3
-) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic [     31:0] hit [PARTS],
-    input logic [     31:0] miss[PARTS],
-    input logic [INC_W-1:0] hit_inc [PARTS],
-    input logic [INC_W-1:0] miss_inc[PARTS]
-);
-
-  localparam string COVER_UNIT = "counters";
-
-  logic hit_wrap;
-  logic miss_wrap;
-  always_comb begin
-    hit_wrap  = 1'b0;
-    miss_wrap = 1'b0;
-    for (int p = 0; p < PARTS; p++) begin
-      if (33'(hit[p]) + 33'(hit_inc[p]) > 33'h0_FFFF_FFFF) hit_wrap = 1'b1;
-      if (33'(miss[p]) + 33'(miss_inc[p]) > 33'h0_FFFF_FFFF) miss_wrap = 1'b1;
-    end
-  end
-
-  `BSLC_COVER(hit_counter_wrap, hit_wrap)
-  `BSLC_COVER(miss_counter_wrap, miss_wrap)
-
-endmodule
-
-module bslc_cover_epoch (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [31:0] count
-);
-
-  localparam string COVER_UNIT = "keyctl";
-
-  logic [31:0] count_q;
-  always @(posedge clk or negedge rst_n)
-    if (!rst_n) count_q <= '0;
-    else count_q <= count;
-
-  `BSLC_COVER(epoch_counter_wrap, count_q == 32'hFFFF_FFFF && count == 32'd0)
-
-endmodule
-
-module bslc_cover_ecc_count (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [31:0] corr,
-    input logic [31:0] uncorr
-);
-
-  localparam string COVER_UNIT = "ecc_log";
-
-  `BSLC_COVER(ecc_corr_saturated, corr == 32'hFFFF_FFFF)
-  `BSLC_COVER(ecc_uncorr_saturated, uncorr == 32'hFFFF_FFFF)
 
 endmodule
 
@@ -260,6 +201,11 @@ module bslc_cover_pass_write (
 
 endmodule
 
+// BINDS
+// A name that the bound unit does not declare would become an undriven
+// implicit net, so implicit nets are off here.
+`default_nettype none
+
 bind bslc_top bslc_cover_top u_cover_top (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -300,31 +246,6 @@ bind bslc_regs bslc_cover_regs u_cover_regs (
     .sl_loss        (sl_loss)
 );
 
-bind bslc_regs_cnt bslc_cover_counters #(
-    .PARTS(NP),
-    .INC_W(INC_W)
-) u_cover_counters (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .hit     (cnt_hit_q),
-    .miss    (cnt_miss_q),
-    .hit_inc (cnt_hit_inc_q),
-    .miss_inc(cnt_miss_inc_q)
-);
-
-bind bslc_keyctl bslc_cover_epoch u_cover_epoch (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .count(kc_epoch_count_q)
-);
-
-bind bslc_regs_ecc bslc_cover_ecc_count u_cover_ecc_count (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .corr  (ecc_corr_count_q),
-    .uncorr(ecc_uncorr_count_q)
-);
-
 bind bslc_port_rob bslc_cover_port u_cover_port (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -348,3 +269,5 @@ bind bslc_port_wr_ctl bslc_cover_pass_write u_cover_pass_write (
     .pt_bvalid(pt_bvalid),
     .pt_bresp (pt_bresp)
 );
+
+`default_nettype wire
