@@ -172,6 +172,19 @@ module tb_keyctl;
     key_data  <= 'x;
   endtask
 
+  // Keys back to back, VALID held high from one to the next. One call holds
+  // them all, because Verilator does not keep the order of two nonblocking
+  // writes of one variable in one time step across two calls of offer_key.
+  task automatic offer_keys(input int count);
+    key_valid <= 1'b1;
+    for (int k = 0; k < count; k++) begin
+      key_data <= {$urandom, $urandom, $urandom, $urandom};
+      do @(posedge clk); while (!key_ready);
+    end
+    key_valid <= 1'b0;
+    key_data  <= 'x;
+  endtask
+
   task automatic wait_init(input int limit = 2000);
     int n;
     n = 0;
@@ -266,7 +279,7 @@ module tb_keyctl;
 
     // back-to-back keys: the source offers the next one at once
     fork
-      repeat (6) offer_key();
+      offer_keys(6);
       begin
         for (int n = 0; n < 6; n++) begin
           @(posedge clk iff kc_trans_active);

@@ -1126,6 +1126,14 @@ module tb_regs;
     pulse_ecc(4'b0001, 4'b0000, arrays, locs, 4'b0000, lines, syns);
     settle();
     expect_rd(12'h050, 32'hFFFF_FFFF, "ECC_CORR stays saturated");
+    @(posedge clk);
+    u_dut.u_ecc.ecc_uncorr_count_q = 32'hFFFF_FFFE;
+    pulse_ecc(4'b1111, 4'b1111, arrays, locs, 4'b0000, lines, syns);
+    settle();
+    expect_rd(12'h054, 32'hFFFF_FFFF, "ECC_UNCORR saturates");
+    pulse_ecc(4'b0001, 4'b0001, arrays, locs, 4'b0000, lines, syns);
+    settle();
+    expect_rd(12'h054, 32'hFFFF_FFFF, "ECC_UNCORR stays saturated");
     wr(12'h058, 32'h0);
     wr(12'h020, 32'h7F);
   endtask
