@@ -62,6 +62,18 @@ module bslc_cover_sdat_issue (
 
 endmodule
 
+module bslc_cover_sdat_swap (
+    input logic clk,
+    input logic rst_n,
+    input logic dest_write
+);
+
+  localparam string COVER_UNIT = "sdat_swap";
+
+  `BSLC_COVER(bu2_destination_write_issued, dest_write)
+
+endmodule
+
 // BINDS
 // A name that the bound unit does not declare would become an undriven
 // implicit net, so implicit nets are off here.
@@ -90,18 +102,6 @@ bind bslc_sdat bslc_cover_sdat_ack u_cover_sdat_ack (
     .wb_ack_valid(wb_ack_valid),
     .wb_ack_resp (wb_ack_resp)
 );
-
-module bslc_cover_sdat_swap (
-    input logic clk,
-    input logic rst_n,
-    input logic dest_write
-);
-
-  localparam string COVER_UNIT = "sdat_swap";
-
-  `BSLC_COVER(bu2_destination_write_issued, dest_write)
-
-endmodule
 
 bind bslc_sdat_issue bslc_cover_sdat_issue u_cover_issue (
     .clk          (clk),
