@@ -48,18 +48,22 @@ module bslc_cover_retry #(
 
 endmodule
 
-module bslc_cover_decide (
-    input logic clk,
-    input logic rst_n,
-    input logic lk_valid_s7,
-    input logic lk_write,
-    input logic lk_wfull,
-    input logic err_answer,
-    input logic lk_poisoned,
-    input logic loss,
-    input logic over_cap_s7,
-    input logic trk_line_hit,
-    input logic wbt_hit
+module bslc_cover_decide #(
+    parameter int MOVED = 16  // dirty victims of destination passes remembered
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        lk_valid_s7,
+    input logic [31:0] lk_tag,
+    input logic        lk_write,
+    input logic        lk_wfull,
+    input logic        err_answer,
+    input logic        lk_poisoned,
+    input logic        loss,
+    input logic        over_cap_s7,
+    input logic        wbt_hit,
+    input logic        move_victim,      // a committed destination pass evicts a dirty line
+    input logic [31:0] move_victim_tag
 );
 
   localparam string COVER_UNIT = "decide";
@@ -67,13 +71,36 @@ module bslc_cover_decide (
   // The decision makes an error read only for a poisoned line or lost data.
   wire answered = lk_valid_s7 && err_answer;
 
+  // A line in motion never has a writeback of its own, so the line of the
+  // corner case is the one that a move pushes out. The point keeps the last
+  // MOVED such lines and does not check that the writeback it meets is the
+  // one that the move started.
+  logic [MOVED-1:0][31:0] moved_tag;
+  logic [MOVED-1:0] moved_valid;
+  logic [$clog2(MOVED)-1:0] moved_next;
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      moved_valid <= '0;
+      moved_next  <= '0;
+    end else if (move_victim) begin
+      moved_tag[moved_next]   <= move_victim_tag;
+      moved_valid[moved_next] <= 1'b1;
+      moved_next              <= moved_next + 1'b1;
+    end
+
+  logic moved_line;
+  always_comb begin
+    moved_line = 1'b0;
+    for (int m = 0; m < MOVED; m++) if (moved_valid[m] && moved_tag[m] == lk_tag) moved_line = 1'b1;
+  end
+
   // ERROR ANSWERS
   `BSLC_COVER(err_poisoned_line, answered && lk_poisoned)
   `BSLC_COVER(err_lost_data_flag, answered && !lk_poisoned && loss)
 
   // CORNER CASES AND CAPS
   `BSLC_COVER(corner_partial_write_in_motion_with_writeback,
-              lk_valid_s7 && lk_write && !lk_wfull && trk_line_hit && wbt_hit)
+              lk_valid_s7 && lk_write && !lk_wfull && wbt_hit && moved_line)
   `BSLC_COVER(part_over_cap, lk_valid_s7 && over_cap_s7)
 
 endmodule

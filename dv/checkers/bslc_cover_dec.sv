@@ -73,18 +73,21 @@ bind bslc_sctl_dec_reloc bslc_cover_dec_reloc u_cover_dec_reloc (
 );
 
 bind bslc_sctl_dec_decide bslc_cover_decide u_cover_decide (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .lk_valid_s7 (lk_valid_s7),
-    .lk_write    (lk_write),
-    .lk_wfull    (lk_wfull),
-    .err_answer  (u_chain.lk_q2_valid &&
-                  u_chain.lk_q2[SCTL_Q_KIND_LSB+:SCTL_Q_KIND_W] == SCTL_DOP_RD_ERR),
-    .lk_poisoned (lk_poisoned),
-    .loss        (loss),
-    .over_cap_s7 (over_cap_s7),
-    .trk_line_hit(trk_line_match_s7 != '0),
-    .wbt_hit     (wbt_match_s7 != '0)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .lk_valid_s7    (lk_valid_s7),
+    .lk_tag         (lk_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W]),
+    .lk_write       (lk_write),
+    .lk_wfull       (lk_wfull),
+    .err_answer     (u_chain.lk_q2_valid &&
+                     u_chain.lk_q2[SCTL_Q_KIND_LSB+:SCTL_Q_KIND_W] == SCTL_DOP_RD_ERR),
+    .lk_poisoned    (lk_poisoned),
+    .loss           (loss),
+    .over_cap_s7    (over_cap_s7),
+    .wbt_hit        (wbt_match_s7 != '0),
+    .move_victim    (lk_valid_s7 && lk_move && lk_vic_any && lk_pick_dirty && !lk_act_retry &&
+                     !lk_act_squash),
+    .move_victim_tag(lk_pick_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W])
 );
 
 `default_nettype wire

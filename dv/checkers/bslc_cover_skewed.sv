@@ -5,18 +5,20 @@
 `default_nettype none
 
 bind bslc_sctl_decide bslc_cover_decide u_cover_decide (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .lk_valid_s7 (lk_valid_s7),
-    .lk_write    (u_chain.lk_write),
-    .lk_wfull    (lk_wfull),
-    .err_answer  (u_chain.lk_q2_valid &&
-                  u_chain.lk_q2[SCTL_Q_KIND_LSB+:SCTL_Q_KIND_W] == SCTL_DOP_RD_ERR),
-    .lk_poisoned (lk_poisoned),
-    .loss        (loss),
-    .over_cap_s7 (over_cap_s7),
-    .trk_line_hit(trk_line_match_s7 != '0),
-    .wbt_hit     (wbt_match_s7 != '0)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .lk_valid_s7    (lk_valid_s7),
+    .lk_tag         (lk_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W]),
+    .lk_write       (u_chain.lk_write),
+    .lk_wfull       (lk_wfull),
+    .err_answer     (u_chain.lk_q2_valid &&
+                     u_chain.lk_q2[SCTL_Q_KIND_LSB+:SCTL_Q_KIND_W] == SCTL_DOP_RD_ERR),
+    .lk_poisoned    (lk_poisoned),
+    .loss           (loss),
+    .over_cap_s7    (over_cap_s7),
+    .wbt_hit        (wbt_match_s7 != '0),
+    .move_victim    (lk_valid_s7 && lk_move && lk_has_victim && lk_vic_dirty && lk_commit),
+    .move_victim_tag(lk_vic_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W])
 );
 
 bind bslc_sdat_swap bslc_cover_sdat_swap u_cover_swap (
