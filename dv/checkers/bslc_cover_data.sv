@@ -65,12 +65,14 @@ endmodule
 module bslc_cover_sdat_swap (
     input logic clk,
     input logic rst_n,
-    input logic dest_write
+    input logic dest_write,
+    input logic poisoned_load
 );
 
   localparam string COVER_UNIT = "sdat_swap";
 
   `BSLC_COVER(bu2_destination_write_issued, dest_write)
+  `BSLC_COVER(le2_poisoned_word_moved, poisoned_load)
 
 endmodule
 

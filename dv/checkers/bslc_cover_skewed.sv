@@ -22,9 +22,10 @@ bind bslc_sctl_decide bslc_cover_decide u_cover_decide (
 );
 
 bind bslc_sdat_swap bslc_cover_sdat_swap u_cover_swap (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .dest_write(dest_write)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .dest_write   (dest_write),
+    .poisoned_load(load && poison_q[cand_idx_q] != 8'd0)
 );
 
 `default_nettype wire
