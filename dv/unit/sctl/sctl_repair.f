@@ -1,0 +1,4 @@
++incdir+rtl/include
++incdir+rtl/slice/ctrl
+rtl/slice/ctrl/bslc_sctl_decide_repair.v
+dv/unit/sctl/tb_sctl_repair.sv
