@@ -225,19 +225,31 @@ def main():
     used = collections.Counter()
     passed_runs = set()
     left_out = []
+    states = []
+    revisions = collections.Counter()
+    rtl_trees = collections.Counter()
     for name, key, group in selected:
         result = os.path.join(args.data, "results", name)
         data = os.path.join(args.data, "coverage", key, name + ".dat")
         if not os.path.exists(result):
-            problems.append(f"{name}: no result, the line did not run")
+            states.append((name, group, "NOTRUN", "", ""))
             continue
         with open(result) as handle:
-            verdict = handle.read().split()[0]
+            fields = handle.read().split()
+        # verdict, name, seconds, model, revision, hash of rtl/
+        fields += ["unknown"] * (6 - len(fields))
+        verdict, seconds, revision, rtl_tree = fields[0], fields[2], fields[4], fields[5]
+        revisions[revision] += 1
+        rtl_trees[rtl_tree] += 1
+        state = verdict
         if verdict != "PASS":
             if name in known or "verilator:" + name in known:
                 left_out.append(f"{name} ({verdict}, known issue)")
+                state = verdict + "-KNOWN"
             else:
                 problems.append(f"{name}: {verdict}")
+        states.append((name, group, state, seconds, revision))
+        if verdict != "PASS":
             continue
         if not os.path.exists(data) or os.path.getsize(data) == 0:
             problems.append(f"{name}: passed but wrote no coverage data")
@@ -329,6 +341,8 @@ def main():
         if size:
             say(f"{path}: {len(missed_lines)} lines ({ranges(missed_lines)}), "
                 f"{len(missed_branches)} branches (at {ranges(set(missed_branches))})")
+    hole_lists = {"merged": files}
+    hole_lists.update(per_group)
 
     # EXCLUSIONS
     say()
@@ -378,6 +392,24 @@ def main():
               "w") as handle:
         for point in sorted(cover_counts):
             handle.write(f"{point} {cover_counts[point]}\n")
+
+    # LINES OF THE LIST
+    # The state of every selected line and the revision of the tree it ran on.
+    # Data of more than one RTL tree cannot be merged.
+    say()
+    count = collections.Counter(state for _, _, state, _, _ in states)
+    say(f"Lines of {args.list}: {len(states)}, " +
+        ", ".join(f"{count[state]} {state.lower()}" for state in sorted(count)))
+    say("Testbench revisions: " + (", ".join(f"{rev} ({n} lines)" for rev, n in
+                                            sorted(revisions.items())) or "none"))
+    say("RTL trees: " + (", ".join(f"{tree} ({n} lines)" for tree, n in
+                                  sorted(rtl_trees.items())) or "none"))
+    if len(rtl_trees) > 1:
+        problems.append("the lines ran on more than one RTL tree: " + ", ".join(sorted(rtl_trees)))
+    not_run = [name for name, _, state, _, _ in states if state == "NOTRUN"]
+    if not_run:
+        say(f"Not run yet: {' '.join(not_run)}")
+        problems.append(f"{len(not_run)} lines of the list did not run")
     say()
     seconds = os.path.join(args.data, "seconds")
     if os.path.exists(seconds):
@@ -408,6 +440,24 @@ def main():
                     t = totals(per_group[group], lambda p, q=path: p == q)
                     handle.write(f"{path} {t['line'][0]}/{t['line'][1]} "
                                  f"{t['branch'][0]}/{t['branch'][1]}\n")
+        with open(os.path.join(args.data, "lines.txt"), "w") as handle:
+            for name, group, state, seconds, revision in states:
+                handle.write(f"{name} {group} {state} {seconds or '-'} {revision or '-'}\n")
+        for label, data in hole_lists.items():
+            suffix = "" if label == "merged" else "_" + label
+            with open(os.path.join(args.data, f"holes{suffix}.txt"), "w") as handle:
+                rows = []
+                for path, kinds in data.items():
+                    missed_lines = sorted(n for n, hit in kinds["line"].items() if not hit)
+                    missed_branches = sorted(item for item, hit in kinds["branch"].items()
+                                             if not hit)
+                    rows.append((len(missed_lines) + len(missed_branches), path, missed_lines,
+                                 missed_branches))
+                for size, path, missed_lines, missed_branches in sorted(rows, reverse=True):
+                    if size:
+                        arms = " ".join(f"{line}:{arm}" for line, _, arm in missed_branches)
+                        handle.write(f"{path} lines {len(missed_lines)} {ranges(missed_lines)} "
+                                     f"branches {len(missed_branches)} {arms}\n")
         with open(os.path.join(args.data, "files.txt"), "w") as handle:
             for path in sorted(files):
                 t = totals(files, lambda p, q=path: p == q)

@@ -1,6 +1,10 @@
 #!/bin/bash
 set -u
 
+# The whole script is one function, so that bash has read all of it before it
+# starts, and a long run is not upset when the file changes under it.
+main() {
+
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(realpath -m "${1:-$root/build/verilator}")
 shift $(($# > 0 ? 1 : 0))
@@ -80,15 +84,25 @@ lines=$(awk -v map="$groups" '
   }
   END { exit bad }' <<<"$lines") || exit 1
 
-# A run of some lines keeps the results of the others, so that a later run
-# can add to the same folder.
+# A run of some lines keeps the results and data of the others, so that a
+# later run can add lines to the same folder.
 awk '{ print $2 }' <<<"$lines" | while read -r name; do rm -f "$out/results/$name"; done
 
-# one model per file list, top and group. The largest models of each build
-# and of the unit benches take turns, so that a run cut short has all three.
+# The revision of the tree each line runs on goes into its result, with the
+# hash of rtl/, so that the report can tell which data may be merged.
+revision=$(git rev-parse --short HEAD 2>/dev/null || echo none)
+[ -n "$(git status --porcelain -- dv rtl 2>/dev/null)" ] && revision=$revision+changes
+rtl_tree=$(git rev-parse --short HEAD:rtl 2>/dev/null || echo none)
+[ -n "$(git status --porcelain -- rtl 2>/dev/null)" ] && rtl_tree=$rtl_tree+changes
+
+# ORDER
+# One model per file list, top and group. The top-level models of both
+# builds come first, the one with the most lines first and the builds taking
+# turns, so that runs start early in both, and the unit benches follow.
 models=$(awk '{ print $1, $3, $4 }' <<<"$lines" | sort | uniq -c | sort -k1,1nr -k2,2 |
-  awk '{ kind = ($3 ~ /^dv\/unit\//) ? "unit" : $3; rank[kind]++; print rank[kind], $2, $3, $4 }' |
-  sort -k1,1n -s | awk '{ print $2, $3, $4 }')
+  awk '{ kind = ($3 ~ /^dv\/unit\//) ? "unit" : $3; rank[kind]++
+         print (kind == "unit") ? 1 : 0, rank[kind], $2, $3, $4 }' |
+  sort -k1,1n -k2,2n -s | awk '{ print $3, $4, $5 }')
 # with VERILATOR_REUSE=1 the models already built go first
 if [ "$reuse" = 1 ]; then
   models=$(while read -r key rest; do
@@ -114,13 +128,25 @@ if [ -n "$opt" ]; then
   flags+=(-MAKEFLAGS "OPT_FAST=$opt" -MAKEFLAGS "OPT_SLOW=$opt" -MAKEFLAGS "OPT_GLOBAL=$opt")
 fi
 
-# A model is built while the runs of the one before it go on, so one build
-# and up to VERILATOR_JOBS runs share the machine. A build waits until
-# VERILATOR_MIN_FREE_GB of memory are available. Verilator skips a model
-# whose sources and options are unchanged (--skip-identical), and make then
-# recompiles nothing.
+# Up to VERILATOR_BUILD_SLOTS models build at once, each with VERILATOR_JOBS
+# compile jobs, and up to VERILATOR_RUNS runs go on beside them. With
+# VERILATOR_CORES set, builds and runs together take no more cores than that,
+# a build counting as its compile jobs and a run as one. Waiting runs take a
+# free core before a waiting build does, but leave room for one build. A build waits until
+# VERILATOR_MIN_FREE_GB of memory are available, and two builds start at
+# least VERILATOR_BUILD_GAP seconds apart, because a build reaches its peak
+# only minutes after it starts. Verilator skips a model whose sources and
+# options are unchanged (--skip-identical), and make then recompiles nothing.
 min_free=${VERILATOR_MIN_FREE_GB:-0}
 per_build=$jobs
+run_slots=${VERILATOR_RUNS:-$jobs}
+build_slots=${VERILATOR_BUILD_SLOTS:-1}
+build_gap=${VERILATOR_BUILD_GAP:-60}
+cores=${VERILATOR_CORES:-$((build_slots * per_build + run_slots))}
+if [ "$per_build" -gt "$cores" ] || [ "$build_slots" -lt 1 ] || [ "$run_slots" -lt 1 ]; then
+  echo "VERILATOR_CORES=$cores leaves no room for a build of $per_build jobs, or no slot is left"
+  exit 1
+fi
 printf '%s\n' "${flags[@]}" > "$out/logs/flags"
 
 build_one() {
@@ -130,21 +156,18 @@ build_one() {
   local group=${key#*/*/}
   mapfile -t flags < "$out/logs/flags"
   [ "$group" != "$key" ] && flags+=(+define+BSLC_TB_GROUP_"${group^^}")
-  if [ "$reuse" = 1 ] && [ -x "$dir/vtb" ]; then
-    echo "reused" > "$stem.log"
-    echo "0 0 0" > "$stem.time"
-    return 0
-  fi
-  while [ "$(free -g | awk '/^Mem:/ { print $7 }')" -lt "$min_free" ]; do
-    sleep 30
-  done
   local begin=$SECONDS
   mkdir -p "$dir"
   /usr/bin/time -v -o "$stem.usage" "$verilator" "${flags[@]}" --top-module "$top" \
     -f "$file_list" -Mdir "$dir" -o vtb -j "$per_build" > "$stem.log" 2>&1
   local rc=$?
   echo "$rc $((SECONDS - begin)) $(awk '/Maximum resident/ { print $NF }' "$stem.usage")" \
-    > "$stem.time"
+    > "$stem.time.part"
+  mv "$stem.time.part" "$stem.time"
+}
+
+available_gb() {
+  awk '/^MemAvailable:/ { print int($2 / 1048576) }' /proc/meminfo
 }
 
 # RUNS
@@ -168,7 +191,7 @@ run_one() {
   [ -f "$out/logs/build_${key//\//_}.time" ] && read -r status _ < "$out/logs/build_${key//\//_}.time"
   if [ "$status" != 0 ] || [ ! -x "$model" ]; then
     echo "no model $model" > "$log"
-    echo "FAIL $name 0s" > "$out/results/$name"
+    echo "FAIL $name 0s $key $revision $rtl_tree" > "$out/results/$name"
     return
   fi
   # in the script's own process group, so that stopping the script stops its runs
@@ -183,66 +206,101 @@ run_one() {
   elif [ $rc -eq 124 ]; then
     verdict=TIMEOUT
   fi
-  echo "$verdict $name $((SECONDS - begin))s $key" > "$out/results/$name"
+  echo "$verdict $name $((SECONDS - begin))s $key $revision $rtl_tree" > "$out/results/$name.part"
+  mv "$out/results/$name.part" "$out/results/$name"
 }
 
 # BUILDS AND RUNS
-# The runner takes the lines of each model once it is built and keeps up to
-# VERILATOR_JOBS runs going while the later models build.
-ready=$out/logs/ready
-: > "$ready"
-runner() {
-  local taken=0 key line
-  while :; do
-    key=$(sed -n "$((taken + 1))p" "$ready")
-    if [ -z "$key" ]; then
-      sleep 5
-      continue
-    fi
-    taken=$((taken + 1))
-    [ "$key" = END ] && break
-    while read -r line; do
-      [ -z "$line" ] && continue
-      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-        wait -n
-      done
-      # shellcheck disable=SC2086
-      run_one $line &
-    done <<<"$(awk -v key="$key" '$1 == key' <<<"$lines")"
-  done
-  wait
-}
-
+# One loop starts the builds in their order and the runs of each model as
+# soon as its build has ended, and reaps both.
 start=$(date +%s)
-rm -f "$out"/logs/build_*.time
+while read -r key _; do rm -f "$out/logs/build_${key//\//_}.time"; done <<<"$models"
+mapfile -t build_queue <<<"$models"
+run_queue=()
+declare -A build_pids=() run_pids=()
 build_failed=0
 build_secs=0
-runner_pid=
-if [ "$run" != 0 ]; then
-  runner &
-  runner_pid=$!
-fi
-while read -r key file_list top; do
-  build_one "$key" "$file_list" "$top"
-  stem=$out/logs/build_${key//\//_}
-  rc=1
-  secs=0
-  peak=0
+last_build=-$build_gap
+stamp() { date -u +%H:%M:%S; }
+
+build_done() {
+  local key=$1 stem=$out/logs/build_${1//\//_} rc=1 secs=0 peak=0
   [ -f "$stem.time" ] && read -r rc secs peak < "$stem.time"
   build_secs=$((build_secs + secs))
   if [ "$rc" = 0 ] && [ -x "$out/models/$key/vtb" ]; then
-    echo "built $key in $secs s, peak ${peak:-0} kB"
+    echo "$(stamp) built $key in $secs s, peak ${peak:-0} kB"
   else
     build_failed=$((build_failed + 1))
     tail -n 20 "$stem.log"
-    echo "verilator build of $key failed, see $stem.log"
+    echo "$(stamp) verilator build of $key failed, see $stem.log"
   fi
-  echo "$key" >> "$ready"
-done <<<"$models"
-echo END >> "$ready"
-[ -n "$runner_pid" ] && wait "$runner_pid"
+  if [ "$run" != 0 ]; then
+    mapfile -t -O "${#run_queue[@]}" run_queue < <(awk -v key="$key" '$1 == key' <<<"$lines")
+  fi
+}
+
+while [ ${#build_queue[@]} -gt 0 ] || [ ${#run_queue[@]} -gt 0 ] ||
+      [ ${#build_pids[@]} -gt 0 ] || [ ${#run_pids[@]} -gt 0 ]; do
+  running=" $(jobs -rp | tr '\n' ' ') "
+  for pid in "${!build_pids[@]}"; do
+    if [[ $running != *" $pid "* ]]; then
+      wait "$pid"
+      key=${build_pids[$pid]}
+      unset "build_pids[$pid]"
+      build_done "$key"
+    fi
+  done
+  for pid in "${!run_pids[@]}"; do
+    if [[ $running != *" $pid "* ]]; then
+      wait "$pid"
+      name=${run_pids[$pid]}
+      unset "run_pids[$pid]"
+      echo "$(stamp) $(cat "$out/results/$name" 2>/dev/null || echo "FAIL $name no result")"
+    fi
+  done
+
+  # Runs first, then a build if cores and memory allow. While models are
+  # left to build, runs keep the cores of one build free for them.
+  used=$(( ${#build_pids[@]} * per_build + ${#run_pids[@]} ))
+  run_cores=$cores
+  if [ ${#build_queue[@]} -gt 0 ] || [ ${#build_pids[@]} -gt 0 ]; then
+    run_cores=$((cores > per_build ? cores - per_build : 1))
+  fi
+  while [ ${#run_queue[@]} -gt 0 ] && [ ${#run_pids[@]} -lt "$run_slots" ] &&
+        [ $((used + 1)) -le "$cores" ] && [ $((${#run_pids[@]} + 1)) -le "$run_cores" ]; do
+    line=${run_queue[0]}
+    run_queue=("${run_queue[@]:1}")
+    [ -z "$line" ] && continue
+    # shellcheck disable=SC2086
+    run_one $line &
+    set -- $line
+    run_pids[$!]=$2
+    used=$((used + 1))
+  done
+  if [ ${#build_queue[@]} -gt 0 ] && [ ${#build_pids[@]} -lt "$build_slots" ] &&
+     [ $((used + per_build)) -le "$cores" ] && [ $((SECONDS - last_build)) -ge "$build_gap" ]; then
+    read -r key file_list top <<<"${build_queue[0]}"
+    if [ "$reuse" = 1 ] && [ -x "$out/models/$key/vtb" ]; then
+      build_queue=("${build_queue[@]:1}")
+      stem=$out/logs/build_${key//\//_}
+      echo "reused" > "$stem.log"
+      echo "0 0 0" > "$stem.time"
+      build_done "$key"
+      continue
+    fi
+    if [ "$(available_gb)" -ge "$min_free" ]; then
+      build_queue=("${build_queue[@]:1}")
+      build_one "$key" "$file_list" "$top" &
+      build_pids[$!]=$key
+      last_build=$SECONDS
+      echo "$(stamp) building $key"
+      continue
+    fi
+  fi
+  sleep 5
+done
 ran=$(($(date +%s) - start))
-echo "built $model_count models in $build_secs s of build time, one at a time with $per_build jobs"
+echo "built $model_count models in $build_secs s of build time, up to $build_slots at a time with $per_build jobs each"
 if [ "$run" = 0 ]; then
   [ $build_failed -eq 0 ]
   exit
@@ -254,8 +312,11 @@ fi
 passed=0
 failed=0
 known_failed=0
-for result in "$out"/results/*; do
-  read -r verdict name secs _ < "$result"
+while read -r name; do
+  result=$out/results/$name
+  verdict=FAIL
+  secs=0s
+  [ -f "$result" ] && read -r verdict _ secs _ < "$result"
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
     echo "PASS    $name ($secs)"
@@ -266,8 +327,12 @@ for result in "$out"/results/*; do
     failed=$((failed + 1))
     echo "$verdict    $name ($secs), log in $out/logs/$name.log"
   fi
-done
-echo "builds and runs $ran s, $jobs runs at a time"
+done < <(awk '{ print $2 }' <<<"$lines")
+echo "builds and runs $ran s, up to $run_slots runs at a time"
 echo "known issues failing as listed: $known_failed"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ] && [ $build_failed -eq 0 ]
+}
+
+main "$@"
+exit
