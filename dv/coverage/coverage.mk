@@ -10,6 +10,7 @@ COVERAGE_JOBS        ?= 2
 COVERAGE_BUILD_SLOTS ?= 2
 COVERAGE_RUNS        ?= 4
 COVERAGE_CORES       ?= 4
+COVERAGE_NEW         ?= 0
 VERILATOR_MIN_FREE_GB ?= 0
 
 coverage:
@@ -18,9 +19,9 @@ coverage:
 	  VERILATOR_BUILD_SLOTS=$(COVERAGE_BUILD_SLOTS) VERILATOR_RUNS=$(COVERAGE_RUNS) \
 	  VERILATOR_CORES=$(COVERAGE_CORES) VERILATOR_MIN_FREE_GB=$(VERILATOR_MIN_FREE_GB) \
 	  VERILATOR_FLAGS='$(VERILATOR_FLAGS)' VERILATOR_REUSE=$(VERILATOR_REUSE) \
-	  VERILATOR_UNITS=$(COVERAGE_UNITS) TEST_LIST=$(TEST_LIST) \
+	  VERILATOR_UNITS=$(COVERAGE_UNITS) VERILATOR_NEW=$(COVERAGE_NEW) TEST_LIST=$(TEST_LIST) \
 	  dv/verilator/run.sh $(COVERAGE_DIR) $(COVERAGE_TESTS) || rc=1; \
-	echo $$(( $$(date +%s) - start )) > $(COVERAGE_DIR)/seconds; \
+	echo "$$(( $$(date +%s) - start )) $$(git rev-parse --short HEAD)" >> $(COVERAGE_DIR)/seconds; \
 	$(MAKE) --no-print-directory coverage-report || rc=1; \
 	exit $$rc
 

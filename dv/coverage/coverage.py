@@ -402,6 +402,10 @@ def main():
         ", ".join(f"{count[state]} {state.lower()}" for state in sorted(count)))
     say("Testbench revisions: " + (", ".join(f"{rev} ({n} lines)" for rev, n in
                                             sorted(revisions.items())) or "none"))
+    if len(revisions) > 1:
+        for revision in sorted(revisions):
+            names = [name for name, _, _, _, rev in states if rev == revision]
+            say(f"  {revision}: {' '.join(names)}")
     say("RTL trees: " + (", ".join(f"{tree} ({n} lines)" for tree, n in
                                   sorted(rtl_trees.items())) or "none"))
     if len(rtl_trees) > 1:
@@ -414,7 +418,10 @@ def main():
     seconds = os.path.join(args.data, "seconds")
     if os.path.exists(seconds):
         with open(seconds) as handle:
-            say(f"Run time of make coverage: {int(handle.read().split()[0])} s, builds and runs")
+            for number, line in enumerate(handle, 1):
+                fields = line.split() + ["unknown"]
+                say(f"Run time of make coverage, pass {number}: {int(fields[0])} s, "
+                    f"builds and runs, at revision {fields[1]}")
     say(f"Runs left out: {len(left_out)}" + ("" if not left_out else ": " + ", ".join(left_out)))
     for problem in problems:
         say(f"FAIL {problem}")

@@ -42,7 +42,17 @@ lines=$(grep -v '^\s*#' "$list" | grep -v '^\s*$' |
   awk -v lists="${top_lists[*]}" -v units="$units" '
     BEGIN { n = split(lists, l, " "); for (i = 1; i <= n; i++) want[l[i]] = 1 }
     ($2 in want) || (units == 1 && $2 ~ /^dv\/unit\//)')
-if [ ${#names[@]} -gt 0 ]; then
+# With VERILATOR_NEW=1 only the lines that have no result in the folder yet
+# are taken, with the named ones.
+if [ "${VERILATOR_NEW:-0}" = 1 ]; then
+  pattern="^($(IFS='|'; echo "${names[*]:-}")) "
+  lines=$(while read -r line; do
+    name=${line%% *}
+    if [ ! -f "$out/results/$name" ] || { [ ${#names[@]} -gt 0 ] && grep -qE "$pattern" <<<"$line"; }; then
+      echo "$line"
+    fi
+  done <<<"$lines")
+elif [ ${#names[@]} -gt 0 ]; then
   pattern="^($(IFS='|'; echo "${names[*]}")) "
   lines=$(grep -E "$pattern" <<<"$lines")
 fi
