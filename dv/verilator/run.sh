@@ -244,8 +244,16 @@ build_done() {
     tail -n 20 "$stem.log"
     echo "$(stamp) verilator build of $key failed, see $stem.log"
   fi
+  # the new model's lines take turns with those still waiting, so that the
+  # data of every built model grows from the start
   if [ "$run" != 0 ]; then
-    mapfile -t -O "${#run_queue[@]}" run_queue < <(awk -v key="$key" '$1 == key' <<<"$lines")
+    local added=() merged=() i
+    mapfile -t added < <(awk -v key="$key" '$1 == key' <<<"$lines")
+    for ((i = 0; i < ${#run_queue[@]} || i < ${#added[@]}; i++)); do
+      [ $i -lt ${#run_queue[@]} ] && merged+=("${run_queue[$i]}")
+      [ $i -lt ${#added[@]} ] && merged+=("${added[$i]}")
+    done
+    run_queue=("${merged[@]}")
   fi
 }
 
@@ -307,7 +315,7 @@ while [ ${#build_queue[@]} -gt 0 ] || [ ${#run_queue[@]} -gt 0 ] ||
       continue
     fi
   fi
-  sleep 5
+  sleep 1
 done
 ran=$(($(date +%s) - start))
 echo "built $model_count models in $build_secs s of build time, up to $build_slots at a time with $per_build jobs each"
