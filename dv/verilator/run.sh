@@ -142,7 +142,8 @@ fi
 # compile jobs, and up to VERILATOR_RUNS runs go on beside them. With
 # VERILATOR_CORES set, builds and runs together take no more cores than that,
 # a build counting as its compile jobs and a run as one. Waiting runs take a
-# free core before a waiting build does, but leave room for one build. A build waits until
+# free core before a waiting build does, but leave VERILATOR_BUILD_CORES (the
+# jobs of one build by default) to the builds while models are left to build. A build waits until
 # VERILATOR_MIN_FREE_GB of memory are available, and two builds start at
 # least VERILATOR_BUILD_GAP seconds apart, because a build reaches its peak
 # only minutes after it starts. Verilator skips a model whose sources and
@@ -153,6 +154,7 @@ run_slots=${VERILATOR_RUNS:-$jobs}
 build_slots=${VERILATOR_BUILD_SLOTS:-1}
 build_gap=${VERILATOR_BUILD_GAP:-60}
 cores=${VERILATOR_CORES:-$((build_slots * per_build + run_slots))}
+build_cores=${VERILATOR_BUILD_CORES:-$per_build}
 if [ "$per_build" -gt "$cores" ] || [ "$build_slots" -lt 1 ] || [ "$run_slots" -lt 1 ]; then
   echo "VERILATOR_CORES=$cores leaves no room for a build of $per_build jobs, or no slot is left"
   exit 1
@@ -166,10 +168,15 @@ build_one() {
   local group=${key#*/*/}
   mapfile -t flags < "$out/logs/flags"
   [ "$group" != "$key" ] && flags+=(+define+BSLC_TB_GROUP_"${group^^}")
+  # A built model keeps its compile jobs, because Verilator counts them among
+  # the options that --skip-identical compares.
+  local build_jobs=$per_build recorded
+  recorded=$(sed -n '2s/.* -j \([0-9][0-9]*\)"$/\1/p' "$dir"/V*__verFiles.dat 2>/dev/null | head -n 1)
+  [ -n "$recorded" ] && build_jobs=$recorded
   local begin=$SECONDS
   mkdir -p "$dir"
   /usr/bin/time -v -o "$stem.usage" "$verilator" "${flags[@]}" --top-module "$top" \
-    -f "$file_list" -Mdir "$dir" -o vtb -j "$per_build" > "$stem.log" 2>&1
+    -f "$file_list" -Mdir "$dir" -o vtb -j "$build_jobs" > "$stem.log" 2>&1
   local rc=$?
   echo "$rc $((SECONDS - begin)) $(awk '/Maximum resident/ { print $NF }' "$stem.usage")" \
     > "$stem.time.part"
@@ -278,11 +285,11 @@ while [ ${#build_queue[@]} -gt 0 ] || [ ${#run_queue[@]} -gt 0 ] ||
   done
 
   # Runs first, then a build if cores and memory allow. While models are
-  # left to build, runs keep the cores of one build free for them.
+  # left to build, runs keep VERILATOR_BUILD_CORES free for them.
   used=$(( ${#build_pids[@]} * per_build + ${#run_pids[@]} ))
   run_cores=$cores
   if [ ${#build_queue[@]} -gt 0 ] || [ ${#build_pids[@]} -gt 0 ]; then
-    run_cores=$((cores > per_build ? cores - per_build : 1))
+    run_cores=$((cores > build_cores ? cores - build_cores : 1))
   fi
   while [ ${#run_queue[@]} -gt 0 ] && [ ${#run_pids[@]} -lt "$run_slots" ] &&
         [ $((used + 1)) -le "$cores" ] && [ $((${#run_pids[@]} + 1)) -le "$run_cores" ]; do
