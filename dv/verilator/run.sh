@@ -144,9 +144,9 @@ fi
 # a build counting as its compile jobs and a run as one. Waiting runs take a
 # free core before a waiting build does, but leave VERILATOR_BUILD_CORES (the
 # jobs of one build by default) to the builds while models are left to build. A build waits until
-# VERILATOR_MIN_FREE_GB of memory are available, and two builds start at
-# least VERILATOR_BUILD_GAP seconds apart, because a build reaches its peak
-# only minutes after it starts. Verilator skips a model whose sources and
+# VERILATOR_MIN_FREE_GB of memory are available, and a build starts at least
+# VERILATOR_BUILD_GAP seconds after one that is still going, because a build
+# reaches its peak only minutes after it starts. Verilator skips a model whose sources and
 # options are unchanged (--skip-identical), and make then recompiles nothing.
 min_free=${VERILATOR_MIN_FREE_GB:-0}
 per_build=$jobs
@@ -303,7 +303,8 @@ while [ ${#build_queue[@]} -gt 0 ] || [ ${#run_queue[@]} -gt 0 ] ||
     used=$((used + 1))
   done
   if [ ${#build_queue[@]} -gt 0 ] && [ ${#build_pids[@]} -lt "$build_slots" ] &&
-     [ $((used + per_build)) -le "$cores" ] && [ $((SECONDS - last_build)) -ge "$build_gap" ]; then
+     [ $((used + per_build)) -le "$cores" ] &&
+     { [ ${#build_pids[@]} -eq 0 ] || [ $((SECONDS - last_build)) -ge "$build_gap" ]; }; then
     read -r key file_list top <<<"${build_queue[0]}"
     if [ "$reuse" = 1 ] && [ -x "$out/models/$key/vtb" ]; then
       build_queue=("${build_queue[@]:1}")
