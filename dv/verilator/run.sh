@@ -155,6 +155,7 @@ build_slots=${VERILATOR_BUILD_SLOTS:-1}
 build_gap=${VERILATOR_BUILD_GAP:-60}
 cores=${VERILATOR_CORES:-$((build_slots * per_build + run_slots))}
 build_cores=${VERILATOR_BUILD_CORES:-$per_build}
+unit_slots=${VERILATOR_UNIT_SLOTS:-$build_slots}
 if [ "$per_build" -gt "$cores" ] || [ "$build_slots" -lt 1 ] || [ "$run_slots" -lt 1 ]; then
   echo "VERILATOR_CORES=$cores leaves no room for a build of $per_build jobs, or no slot is left"
   exit 1
@@ -264,8 +265,29 @@ build_done() {
   fi
 }
 
+# A file knobs in the folder changes the slots and cores while the run goes
+# on, one NAME=NUMBER a line (BUILD_SLOTS, UNIT_SLOTS, RUNS, CORES,
+# BUILD_CORES), and STOP=1 starts nothing new, so that the run ends once the
+# builds and runs under way have ended. The lines left have no result.
+read_knobs() {
+  local name value
+  [ -f "$out/knobs" ] || return 0
+  while IFS='=' read -r name value; do
+    [[ $value =~ ^[0-9]+$ ]] || continue
+    case $name in
+      BUILD_SLOTS) build_slots=$value ;;
+      UNIT_SLOTS) unit_slots=$value ;;
+      RUNS) run_slots=$value ;;
+      CORES) cores=$value ;;
+      BUILD_CORES) build_cores=$value ;;
+      STOP) [ "$value" = 1 ] && { build_queue=(); run_queue=(); } ;;
+    esac
+  done < "$out/knobs"
+}
+
 while [ ${#build_queue[@]} -gt 0 ] || [ ${#run_queue[@]} -gt 0 ] ||
       [ ${#build_pids[@]} -gt 0 ] || [ ${#run_pids[@]} -gt 0 ]; do
+  read_knobs
   running=" $(jobs -rp | tr '\n' ' ') "
   for pid in "${!build_pids[@]}"; do
     if [[ $running != *" $pid "* ]]; then
@@ -285,11 +307,21 @@ while [ ${#build_queue[@]} -gt 0 ] || [ ${#run_queue[@]} -gt 0 ] ||
   done
 
   # Runs first, then a build if cores and memory allow. While models are
-  # left to build, runs keep VERILATOR_BUILD_CORES free for them.
+  # left to build, runs keep VERILATOR_BUILD_CORES free for them. Once only
+  # unit benches are left, which are small, VERILATOR_UNIT_SLOTS of them
+  # build at once without a gap, and the runs keep their cores free.
   used=$(( ${#build_pids[@]} * per_build + ${#run_pids[@]} ))
+  slots=$build_slots
+  keep=$build_cores
+  gap=$build_gap
+  if [ ${#build_queue[@]} -gt 0 ] && [[ ${build_queue[0]} == *" dv/unit/"* ]]; then
+    slots=$unit_slots
+    keep=$((unit_slots * per_build > build_cores ? unit_slots * per_build : build_cores))
+    gap=0
+  fi
   run_cores=$cores
   if [ ${#build_queue[@]} -gt 0 ] || [ ${#build_pids[@]} -gt 0 ]; then
-    run_cores=$((cores > build_cores ? cores - build_cores : 1))
+    run_cores=$((cores > keep ? cores - keep : 1))
   fi
   while [ ${#run_queue[@]} -gt 0 ] && [ ${#run_pids[@]} -lt "$run_slots" ] &&
         [ $((used + 1)) -le "$cores" ] && [ $((${#run_pids[@]} + 1)) -le "$run_cores" ]; do
@@ -302,9 +334,9 @@ while [ ${#build_queue[@]} -gt 0 ] || [ ${#run_queue[@]} -gt 0 ] ||
     run_pids[$!]=$2
     used=$((used + 1))
   done
-  if [ ${#build_queue[@]} -gt 0 ] && [ ${#build_pids[@]} -lt "$build_slots" ] &&
+  if [ ${#build_queue[@]} -gt 0 ] && [ ${#build_pids[@]} -lt "$slots" ] &&
      [ $((used + per_build)) -le "$cores" ] &&
-     { [ ${#build_pids[@]} -eq 0 ] || [ $((SECONDS - last_build)) -ge "$build_gap" ]; }; then
+     { [ ${#build_pids[@]} -eq 0 ] || [ $((SECONDS - last_build)) -ge "$gap" ]; }; then
     read -r key file_list top <<<"${build_queue[0]}"
     if [ "$reuse" = 1 ] && [ -x "$out/models/$key/vtb" ]; then
       build_queue=("${build_queue[@]:1}")
