@@ -36,7 +36,17 @@ module bslc_fv_sctl #(
     input logic [       31:0] sdat_poison_tag,
     input logic               sdat_victim_retire,
     input logic               sdat_reloc_done,
-    input logic [        3:0] sdat_reloc_done_idx
+    input logic [        3:0] sdat_reloc_done_idx,
+    input logic               sdat_wbt_b,      // a writeback B frees a tracker
+    input logic [        5:0] sdat_wbt_b_idx,
+
+    // maintenance sequencer
+    input logic        mnt_valid,
+    input logic [ 1:0] mnt_op,
+    input logic [ 1:0] mnt_scope,
+    input logic [ 3:0] mnt_part,
+    input logic [33:0] mnt_lo,
+    input logic [33:0] mnt_hi
 );
 
   `include "bslc_cfg.vh"
@@ -112,6 +122,9 @@ module bslc_fv_sctl #(
   logic        sl_reloc_busy;
   logic        sl_loss;
   logic        sl_mnt_done;
+  logic        env_mnt_wb_done;
+  logic        env_mnt_wb_keep;
+  logic [31:0] env_mnt_wb_tag;
 
 `ifdef BSLC_DECOUPLED
   localparam int BUILD = BSLC_BUILD_DECOUPLED;
@@ -186,16 +199,16 @@ module bslc_fv_sctl #(
       .sdat_wbt_redirty       ({WBTS{1'b0}}),
       .sctl_wbt_release       (sctl_wbt_release),
       .sctl_wbt_release_idx   (sctl_wbt_release_idx),
-      .sdat_mnt_wb_done       (1'b0),
-      .sdat_mnt_wb_keep       (1'b0),
-      .sdat_mnt_wb_tag        (32'd0),
+      .sdat_mnt_wb_done       (env_mnt_wb_done),
+      .sdat_mnt_wb_keep       (env_mnt_wb_keep),
+      .sdat_mnt_wb_tag        (env_mnt_wb_tag),
       .sdat_mnt_wb_drop       (1'b0),
-      .mnt_valid              (1'b0),
-      .mnt_op                 (2'd0),
-      .mnt_scope              (2'd0),
-      .mnt_part               (4'd0),
-      .mnt_lo                 (34'd0),
-      .mnt_hi                 (34'd0),
+      .mnt_valid              (mnt_valid),
+      .mnt_op                 (mnt_op),
+      .mnt_scope              (mnt_scope),
+      .mnt_part               (mnt_part),
+      .mnt_lo                 (mnt_lo),
+      .mnt_hi                 (mnt_hi),
       .sl_mnt_done            (sl_mnt_done),
       .sctl_ev_hit_valid      (),
       .sctl_ev_hit_part       (),
@@ -247,6 +260,67 @@ module bslc_fv_sctl #(
     env_part_cap_q     <= cfg_part_cap_slice;
   end
 
+  // WRITEBACK TRACKERS OF THE DATA SIDE
+  // A victim read or a write around takes the lowest free tracker with the
+  // line of its op, as the writeback buffer does. A B frees any busy tracker
+  // and its credit pulse follows in the next cycle. The write-out of a
+  // failed fill, which takes the tracker that control holds back, is left
+  // out.
+  logic [WBTS-1:0] env_wbt_valid_q;
+  logic [WBTS-1:0] env_wbt_mnt_q;  // a maintenance writeback
+  logic [WBTS-1:0] env_wbt_keep_q;  // a clean, whose line stays resident
+  logic [    31:0] env_wbt_tag_q    [WBTS];
+  logic            env_wbt_credit_q;
+  logic [     5:0] env_wbt_low;
+
+  always_comb begin
+    env_wbt_low = 6'd0;
+    for (int t = WBTS - 1; t >= 0; t--) begin
+      if (!env_wbt_valid_q[t]) env_wbt_low = 6'(t);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      env_wbt_valid_q  <= '0;
+      env_wbt_credit_q <= 1'b0;
+    end else begin
+      env_wbt_credit_q <= sdat_wbt_b;
+      for (int t = 0; t < WBTS; t++) begin
+        if (sdat_wbt_b && sdat_wbt_b_idx == 6'(t)) env_wbt_valid_q[t] <= 1'b0;
+        if (env_wbt_alloc && env_wbt_low == 6'(t)) begin
+          env_wbt_valid_q[t] <= 1'b1;
+          env_wbt_mnt_q[t]   <= env_victim_read && sctl_dop_trk[0];
+          env_wbt_keep_q[t]  <= env_victim_read && sctl_dop_trk[1];
+          env_wbt_tag_q[t]   <= sctl_dop_tag;
+        end
+      end
+    end
+  end
+
+  // The B of a maintenance writeback reports it to the engine. Every B is
+  // OKAY and no victim read is dropped, so no clean fails.
+  assign env_mnt_wb_done = sdat_wbt_b && env_wbt_mnt_q[sdat_wbt_b_idx];
+  assign env_mnt_wb_keep = env_wbt_keep_q[sdat_wbt_b_idx];
+  assign env_mnt_wb_tag  = env_wbt_tag_q[sdat_wbt_b_idx];
+
+  // MAINTENANCE SEQUENCER
+  // A new operation is sent one cycle after a start is accepted, and a start
+  // is accepted only once the last operation has finished.
+  logic env_mnt_busy_q;
+  logic env_mnt_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      env_mnt_busy_q <= 1'b0;
+      env_mnt_done_q <= 1'b0;
+    end else begin
+      env_mnt_done_q <= sl_mnt_done;
+      if (mnt_valid) env_mnt_busy_q <= 1'b1;
+      else if (sl_mnt_done) env_mnt_busy_q <= 1'b0;
+    end
+  end
+
   // ENVIRONMENT ASSUMPTIONS
   // The crossbar sends only on a credit and only after block initialization,
   // with a read or a write, and the full-line flag only on a write.
@@ -272,6 +346,31 @@ module bslc_fv_sctl #(
       // The data side frees only trackers it took and retires only victim
       // reads it was given.
       assume (!sdat_wbt_credit || env_wbt_used != 7'd0);
+
+`ifndef FV_MNT
+      // Maintenance stays idle unless a run defines FV_MNT.
+      assume (!mnt_valid);
+`endif
+
+      // A legal operation on the four lines, once the last one is done. An
+      // address range of four lines is walked by address, and the other
+      // scopes walk the arrays.
+      assume (!mnt_valid || (!env_mnt_busy_q && !sl_mnt_done && !env_mnt_done_q));
+      assume (!mnt_valid || (mnt_op != 2'd0 && mnt_scope != 2'd3));
+      assume (!mnt_valid || (mnt_lo[33:4] == '0 && mnt_hi[33:4] == '0));
+
+      // The trackers that control sees are those of the model above.
+      assume (!sdat_wbt_b || (32'(sdat_wbt_b_idx) < WBTS && env_wbt_valid_q[sdat_wbt_b_idx] &&
+                              !(env_wbt_alloc && env_wbt_low == sdat_wbt_b_idx)));
+      assume (sdat_wbt_credit == env_wbt_credit_q);
+      assume (sdat_wbt_valid == env_wbt_valid_q);
+      for (int t = 0; t < WBTS; t++) begin
+        assume (!env_wbt_valid_q[t] || sdat_wbt_tag[32*t+:32] == env_wbt_tag_q[t]);
+      end
+
+      // Control holds a tracker back for the write-out, so a commit always
+      // finds one free.
+      a_env_wbt_room : assert (!env_wbt_alloc || !(&env_wbt_valid_q));
       assume (!sdat_victim_retire || env_victim_reads != 7'd0);
 
 `ifdef BSLC_DECOUPLED
@@ -284,9 +383,14 @@ module bslc_fv_sctl #(
     end
   end
 
-  // Configuration is set before traffic and then held.
+  // Configuration is set before traffic and then held, and a slice that has
+  // cleared its tags stays initialized.
+  logic [2:0] env_other_init_q;
+
   always_ff @(posedge clk) begin
+    env_other_init_q <= rst_n ? other_init_done : 3'd0;
     if (rst_n) begin
+      assume ((other_init_done & env_other_init_q) == env_other_init_q);
       assume (cfg_reloc_period == env_reloc_period_q);
       assume (cfg_part_cap_slice == env_part_cap_q);
     end
@@ -305,6 +409,9 @@ module bslc_fv_sctl #(
       c_mshr_pair_row : cover (fv_mshr_pair_row);
       c_capture_takes : cover (u_sctl.u_reloc.cap_commit_s8 && u_sctl.u_reloc.cap_vec_s8 != '0);
       c_move_commit : cover (u_sctl.u_reloc.move_commit_s8 && !u_sctl.u_reloc.move_fail_s8);
+      c_mnt_locked :
+      cover (u_sctl.u_core.u_mnt.res_valid && u_sctl.u_core.u_mnt.res_again &&
+             u_sctl.u_core.u_mnt.res_kind != SCTL_PASS_REDIRTY);
 `ifdef BSLC_DECOUPLED
       c_motion_write : cover (u_sctl.u_reloc.motion_wr_s8);
       c_capture_drop : cover (u_sctl.u_reloc.cap_abandon_s8);
@@ -315,5 +422,47 @@ module bslc_fv_sctl #(
 `endif
     end
   end
+
+`ifndef BSLC_DECOUPLED
+  // STAGES
+  // Way points on the road to a row capture. A staged run keeps one of these
+  // and drops the other covers, and its trace gives the state that the next
+  // run starts from.
+  localparam int ROW_W = $clog2(ROWS);
+
+  logic [15:0] fv_row_valid;  // valid entry at the relocation row, per bank
+
+  for (genvar b = 0; b < 16; b++) begin : g_fv_bank
+    assign fv_row_valid[b] =
+        u_sctl.g_bank[b].u_tag_ram.mem[u_sctl.u_reloc.reloc_ptr_q[ROW_W-1:0]][BSLC_TE_VALID_BIT];
+  end
+
+  wire fv_trk_free = u_sctl.u_reloc.trk_busy_q == 16'd0;
+
+  wire fv_stage_stop = u_sctl.u_reloc.reloc_stop_q && fv_trk_free && fv_row_valid != '0;
+  wire fv_stage_capture = u_sctl.u_reloc.reloc_take && u_sctl.u_reloc.reloc_capture &&
+      fv_row_valid != '0;
+
+  // A bit-level BMC engine has no cover mode, so a staged run of one finds
+  // its way point as the counterexample to an assertion that it is never
+  // reached. Only those runs define FV_REACH.
+  always_comb begin
+    if (rst_n) begin
+`ifdef FV_REACH
+      // The staged runs also relocate a row per access, which shortens their
+      // search. The runs from their states drop this assumption again.
+      s_stage_period : assume (cfg_reloc_period == 16'd1);
+
+      r_stage_stop : assert (!fv_stage_stop);
+      r_stage_capture : assert (!fv_stage_capture);
+      r_capture_takes : assert (!(u_sctl.u_reloc.cap_commit_s8 && u_sctl.u_reloc.cap_vec_s8 != '0));
+      r_move_commit : assert (!(u_sctl.u_reloc.move_commit_s8 && !u_sctl.u_reloc.move_fail_s8));
+      r_swap_write : assert (!u_sctl.u_reloc.swap_wr_s8);
+`endif
+      c_stage_stop : cover (fv_stage_stop);
+      c_stage_capture : cover (fv_stage_capture);
+    end
+  end
+`endif
 
 endmodule

@@ -121,15 +121,20 @@ def main():
 
     # REPLAY
     # The check cells become plain assertions, assumptions and covers, which
-    # the simulator evaluates in every step.
+    # the simulator evaluates in every step. Clocked ones need the resets made
+    # synchronous first, as the proof flow does for its solvers anyway. A
+    # register that the trace gives no initial value starts at zero, which a
+    # register without reset may hold. The trace must still reach its way
+    # point, which shows that the replay followed it.
     args.state.unlink(missing_ok=True)
     written = base.with_suffix(".part.il")
     script = base.with_suffix(".ys")
     script.write_text(
         f"read_rtlil {model.resolve()}\n"
+        "async2sync\n"
         "chformal -lower\n"
+        f"sim -r {stimulus.resolve()}{options} -w -zinit\n"
         f"{drop}"
-        f"sim -r {stimulus.resolve()}{options} -w -assert\n"
         f"write_rtlil {written.resolve()}\n"
     )
     log = base.with_suffix(".log")
@@ -138,18 +143,41 @@ def main():
     text = log.read_text() if log.is_file() else ""
     if done.returncode != 0:
         fail(f"the replay failed, see {log}")
-    broken = [line for line in text.splitlines() if re.search(r"(Assumption|Assert\w*) .* failed", line)]
-    if broken:
-        fail(f"the replay breaks {broken[0].strip()}, see {log}")
-    cycles = len(re.findall(r"^Simulating cycle", text, re.M))
+
+    cycle = 0
+    broken = []
+    reached = []
+    for line in text.splitlines():
+        hit = re.match(r"Simulating cycle (\d+)\.", line)
+        if hit:
+            cycle = int(hit.group(1))
+        hit = re.search(r"(Assumption|Assertion) (\S+) .*failed", line)
+        if hit:
+            broken.append((hit.group(1), hit.group(2).split(".")[-1], cycle))
+        hit = re.search(r"Cover (\S+) .*reached", line)
+        if hit:
+            reached.append((hit.group(1).split(".")[-1], cycle))
     cosim = re.search(r"^Co-simulation .* for (\d+) clock cycle", text, re.M)
-    if cosim:
-        cycles = int(cosim.group(1))
+    cycles = int(cosim.group(1)) if cosim else cycle
     if start is not None and cycles != start:
         fail(f"the replay ran {cycles} cycles, not {start}, see {log}")
 
+    point = [(kind, what, at) for kind, what, at in broken if kind == "Assertion" and what == args.reach]
+    others = [entry for entry in broken if entry not in point]
+    if others:
+        kind, what, at = others[0]
+        fail(f"the replay breaks {kind.lower()} {what} in cycle {at}, see {log}")
+    if args.reach and args.back == 0 and point != [("Assertion", args.reach, start)]:
+        fail(f"the replay does not reach {args.reach} in cycle {start}, see {log}")
+    if args.reach and args.back != 0 and point:
+        fail(f"the replay reaches {args.reach} early, see {log}")
+    if args.cover and args.back == 0 and (args.cover, start) not in reached:
+        fail(f"the replay does not reach {args.cover} in cycle {start}, see {log}")
+
+    unmatched = len(re.findall(r"Yosys witness path .* was not found", text))
     written.rename(args.state)
-    print(f"from_state: {args.state} holds {origin}, after {cycles} replayed cycles")
+    print(f"from_state: {args.state} holds {origin}, after {cycles} replayed cycles"
+          + (f" ({unmatched} initial values of the trace had no register here)" if unmatched else ""))
 
 
 if __name__ == "__main__":

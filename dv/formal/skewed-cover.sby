@@ -27,6 +27,10 @@ memory_map
 opt -fast
 setundef -anyseq
 
+# The states reached from reset. The relocation covers belong to the runs
+# from a reached state.
+chformal -cover -remove c:c_* c:c_mshr_pair_row %d
+
 [files]
 rtl rtl
 dv/checkers dv/checkers

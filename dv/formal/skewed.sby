@@ -1,11 +1,12 @@
 [options]
 mode bmc
 multiclock off
+vcd_sim on
 depth 25
-timeout 1800
+timeout 3600
 
 [engines]
-smtbmc --nopresat yices
+abc bmc3
 
 [script]
 # The IDF cipher is replaced by the table of bslc_fv_idf_cipher.sv.
@@ -24,6 +25,12 @@ check -assert
 
 # Small memories as flops, which the solver takes faster than arrays.
 memory_map
+opt -fast
+setundef -anyseq
+
+# The bit-level engine takes no undefined bits, and the mapped cells would
+# bring some back.
+techmap
 opt -fast
 setundef -anyseq
 
