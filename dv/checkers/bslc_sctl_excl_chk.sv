@@ -1,25 +1,30 @@
-// Lock exclusivity among the MSHRs and relocation trackers of the skewed slice control.
+// Lock exclusivity among the MSHRs and the relocation and writeback trackers of the skewed slice control.
 module bslc_sctl_excl_chk #(
     parameter int MSHRS = 64,
+    parameter int WBTS  = 64,
     parameter int ROW_W = 10
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic [MSHRS-1:0] mshr_valid,
-    input logic [MSHRS-1:0] mshr_install,
-    input logic [     31:0] mshr_line    [MSHRS],
-    input logic [      3:0] mshr_way     [MSHRS],
-    input logic [ROW_W-1:0] mshr_row     [MSHRS],
-    input logic [     15:0] trk_line_lock,
-    input logic [     15:0] trk_moved,
-    input logic [     31:0] trk_tag      [   16],
-    input logic [      3:0] trk_dst_bank [   16],
-    input logic [ROW_W-1:0] trk_dst_row  [   16],
-    input logic [ROW_W-1:0] cap_row,
-    input logic             q1_valid,
-    input logic [    101:0] q1,
-    input logic             q2_valid,
-    input logic [    101:0] q2
+    input logic               clk,
+    input logic               rst_n,
+    input logic [  MSHRS-1:0] mshr_valid,
+    input logic [  MSHRS-1:0] mshr_install,
+    input logic               mshr_fill_fail,
+    input logic [        5:0] mshr_fill_idx,
+    input logic [       31:0] mshr_line     [MSHRS],
+    input logic [        3:0] mshr_way      [MSHRS],
+    input logic [  ROW_W-1:0] mshr_row      [MSHRS],
+    input logic [       15:0] trk_line_lock,
+    input logic [       15:0] trk_moved,
+    input logic [       31:0] trk_tag       [   16],
+    input logic [        3:0] trk_dst_bank  [   16],
+    input logic [  ROW_W-1:0] trk_dst_row   [   16],
+    input logic [  ROW_W-1:0] cap_row,
+    input logic               q1_valid,
+    input logic [      101:0] q1,
+    input logic               q2_valid,
+    input logic [      101:0] q2,
+    input logic [   WBTS-1:0] wbt_valid,
+    input logic [WBTS*32-1:0] wbt_tag
 );
 
   `include "bslc_sctl_defs.vh"
@@ -83,6 +88,42 @@ module bslc_sctl_excl_chk #(
     end
   end
 
+  // WRITEBACK TRACKERS
+  // A tracker locks its line until its B returns, so no two writes of one
+  // line are in flight and no fetch of the line overtakes its write. The
+  // write-out of a failed fill takes a tracker for the line of its MSHR,
+  // which stays valid until its pass has committed, so an MSHR is left out
+  // from its failed fill on.
+  logic [MSHRS-1:0] mshr_failed_q;
+  logic             wbt_line_twice;
+  logic             mshr_wbt_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_failed_q <= '0;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        if (!mshr_valid[m]) mshr_failed_q[m] <= 1'b0;
+        if (mshr_fill_fail && mshr_fill_idx == 6'(m)) mshr_failed_q[m] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    wbt_line_twice = 1'b0;
+    mshr_wbt_line  = 1'b0;
+    for (int w = 0; w < WBTS; w++) begin
+      for (int v = w + 1; v < WBTS; v++) begin
+        if (wbt_valid[w] && wbt_valid[v] && wbt_tag[32*w+:32] == wbt_tag[32*v+:32])
+          wbt_line_twice = 1'b1;
+      end
+      for (int m = 0; m < MSHRS; m++) begin
+        if (wbt_valid[w] && mshr_valid[m] && !mshr_failed_q[m] && wbt_tag[32*w+:32] == mshr_line[m])
+          mshr_wbt_line = 1'b1;
+      end
+    end
+  end
+
   // DATA OPS AT MSHR LOCATIONS
   // No hit and no victim read is committed at a location that an installing
   // MSHR holds. The allocating miss's own victim read commits before its MSHR
@@ -135,29 +176,42 @@ module bslc_sctl_excl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !mshr_trk_loc)
   else $error("%m: an MSHR and a relocation tracker lock one location");
 
+  a_excl_wbt_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !wbt_line_twice)
+  else $error("%m: two writeback trackers lock one line");
+
+  a_excl_mshr_wbt_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !mshr_wbt_line)
+  else $error("%m: an MSHR and a writeback tracker lock one line");
+
 endmodule
 
 bind bslc_sctl bslc_sctl_excl_chk #(
     .MSHRS(MSHRS),
+    .WBTS (WBTS),
     .ROW_W(ROW_W)
 ) u_excl_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .mshr_valid   (u_mshr.mshr_valid_q),
-    .mshr_install (u_mshr.mshr_install_q),
-    .mshr_line    (u_mshr.mshr_line_q),
-    .mshr_way     (u_mshr.mshr_way_q),
-    .mshr_row     (u_mshr.mshr_row_q),
-    .trk_line_lock(u_reloc.trk_line_q),
-    .trk_moved    (u_reloc.trk_moved_q),
-    .trk_tag      (u_reloc.trk_tag_q),
-    .trk_dst_bank (u_reloc.trk_dst_bank_q),
-    .trk_dst_row  (u_reloc.trk_dst_row_q),
-    .cap_row      (u_reloc.reloc_cap_row_q),
-    .q1_valid     (u_core.u_dopq.dopq_push_first),
-    .q1           (u_core.u_dopq.dopq_first),
-    .q2_valid     (u_core.u_dopq.dopq_push_second),
-    .q2           (u_core.u_dopq.dopq_second)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mshr_valid    (u_mshr.mshr_valid_q),
+    .mshr_install  (u_mshr.mshr_install_q),
+    .mshr_fill_fail(u_mshr.mshr_done_fail),
+    .mshr_fill_idx (sdat_mshr_done_idx),
+    .mshr_line     (u_mshr.mshr_line_q),
+    .mshr_way      (u_mshr.mshr_way_q),
+    .mshr_row      (u_mshr.mshr_row_q),
+    .trk_line_lock (u_reloc.trk_line_q),
+    .trk_moved     (u_reloc.trk_moved_q),
+    .trk_tag       (u_reloc.trk_tag_q),
+    .trk_dst_bank  (u_reloc.trk_dst_bank_q),
+    .trk_dst_row   (u_reloc.trk_dst_row_q),
+    .cap_row       (u_reloc.reloc_cap_row_q),
+    .q1_valid      (u_core.u_dopq.dopq_push_first),
+    .q1            (u_core.u_dopq.dopq_first),
+    .q2_valid      (u_core.u_dopq.dopq_push_second),
+    .q2            (u_core.u_dopq.dopq_second),
+    .wbt_valid     (sdat_wbt_valid),
+    .wbt_tag       (sdat_wbt_tag)
 );
 
 // This unpacked concatenation of more than 256 words in a port connection
@@ -169,26 +223,26 @@ bind bslc_sctl bslc_sctl_resid_chk #(
     .ROWS (ROWS),
     .ST_W (ST_W)
 ) u_resid_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .init_done(u_core.sctl_init_done_q),
-    .tags     ({
-        g_bank[0].u_tag_ram.mem,
-        g_bank[1].u_tag_ram.mem,
-        g_bank[2].u_tag_ram.mem,
-        g_bank[3].u_tag_ram.mem,
-        g_bank[4].u_tag_ram.mem,
-        g_bank[5].u_tag_ram.mem,
-        g_bank[6].u_tag_ram.mem,
-        g_bank[7].u_tag_ram.mem,
-        g_bank[8].u_tag_ram.mem,
-        g_bank[9].u_tag_ram.mem,
-        g_bank[10].u_tag_ram.mem,
-        g_bank[11].u_tag_ram.mem,
-        g_bank[12].u_tag_ram.mem,
-        g_bank[13].u_tag_ram.mem,
-        g_bank[14].u_tag_ram.mem,
-        g_bank[15].u_tag_ram.mem
+    .tags({
+      g_bank[0].u_tag_ram.mem,
+      g_bank[1].u_tag_ram.mem,
+      g_bank[2].u_tag_ram.mem,
+      g_bank[3].u_tag_ram.mem,
+      g_bank[4].u_tag_ram.mem,
+      g_bank[5].u_tag_ram.mem,
+      g_bank[6].u_tag_ram.mem,
+      g_bank[7].u_tag_ram.mem,
+      g_bank[8].u_tag_ram.mem,
+      g_bank[9].u_tag_ram.mem,
+      g_bank[10].u_tag_ram.mem,
+      g_bank[11].u_tag_ram.mem,
+      g_bank[12].u_tag_ram.mem,
+      g_bank[13].u_tag_ram.mem,
+      g_bank[14].u_tag_ram.mem,
+      g_bank[15].u_tag_ram.mem
     })
 );
 `endif
