@@ -449,9 +449,12 @@ module bslc_fv_sctl #(
   always_comb begin
     if (rst_n) begin
 `ifdef FV_REACH
-      // The staged runs also relocate a row per access, which shortens their
-      // search. The runs from their states drop this assumption again.
+      // The staged runs also relocate a row per access and send no request
+      // once the stop has risen, which shortens their search and leaves the
+      // retry FIFO room for the runs from their states. Those runs drop both
+      // assumptions again.
       s_stage_period : assume (cfg_reloc_period == 16'd1);
+      s_stage_quiet : assume (!(xsl_req_valid && u_sctl.u_reloc.reloc_stop_q));
 
       r_stage_stop : assert (!fv_stage_stop);
       r_stage_capture : assert (!fv_stage_capture);

@@ -37,7 +37,9 @@ diff <(cd "$root" && cat "$file") "$file"
 # PROOF ON THE COPY, unless the proof is given as -
 proof_rc=0
 if [ "$proof" != - ]; then
-  ${SBY:-sby} -f dv/formal/$proof.sby -d proof > proof.log 2>&1
+  # A fault text with a quote reaches MAKEFLAGS through make, where the job
+  # server code of the proof tool fails to parse it, so the flags are dropped.
+  MAKEFLAGS= MFLAGS= ${SBY:-sby} -f dv/formal/$proof.sby -d proof > proof.log 2>&1
   proof_rc=$?
   grep -E "summary: (Elapsed clock|  failed|counterexample)|DONE" proof.log
 fi

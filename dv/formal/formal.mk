@@ -12,7 +12,7 @@ FORMAL_PROOFS := skewed skewed-cover skewed-mnt skewed-mnt-cover skewed-mid skew
 # A staged run is a BMC run that must end on its way point, a counterexample
 # to an assertion that the way point is never reached. Its trace gives the
 # state that the proofs after it start from.
-FORMAL_STAGES := skewed-stage skewed-stage2
+FORMAL_STAGES := skewed-stage skewed-stage2 skewed-stage3
 
 .PHONY: formal formal-run formal-fault $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_STAGES))
 
@@ -71,26 +71,30 @@ $(addprefix formal-,$(FORMAL_STAGES)): formal-%:
 
 # STATES
 # STATE_RULE makes state $(1) from the trace with which staged run $(2)
-# reached way point $(3), and notes the reach for the summary.
+# reached way point $(3), $(4) steps before it, and notes the reach for the
+# summary.
 define STATE_RULE
 $(FORMAL_BUILD)/state/$(1).il: formal-$(2)
 	@mkdir -p $$(dir $$@); rm -f $(FORMAL_BUILD)/state/$(2).txt; \
-	dv/formal/from_state.py $$@ --run $(FORMAL_BUILD)/$(2) --reach $(3) > $(FORMAL_BUILD)/state/$(2).out; \
+	dv/formal/from_state.py $$@ --run $(FORMAL_BUILD)/$(2) --reach $(3) --back $(4) > $(FORMAL_BUILD)/state/$(2).out; \
 	status=$$$$?; cat $(FORMAL_BUILD)/state/$(2).out; \
 	[ $$$$status = 0 ] && mv $(FORMAL_BUILD)/state/$(2).out $(FORMAL_BUILD)/state/$(2).txt
 endef
 
-# The stop of the first row has risen with a valid entry in the row, and
-# then the capture pass of that row is taken into S0.
-$(eval $(call STATE_RULE,skewed-stop,skewed-stage,r_stage_stop))
-$(eval $(call STATE_RULE,skewed-capture,skewed-stage2,r_stage_capture))
+# The stop of the first row rises with a valid entry in the row, the capture
+# pass of that row is taken into S0, and two cycles before it commits.
+$(eval $(call STATE_RULE,skewed-stop,skewed-stage,r_stage_stop,0))
+$(eval $(call STATE_RULE,skewed-capture,skewed-stage2,r_stage_capture,0))
+$(eval $(call STATE_RULE,skewed-taking,skewed-stage3,r_capture_takes,2))
 
 STATE_skewed-stage2     := skewed-stop
-STATE_skewed-mid        := skewed-capture
-STATE_skewed-mid-cover  := skewed-capture
+STATE_skewed-stage3     := skewed-capture
+STATE_skewed-mid        := skewed-taking
+STATE_skewed-mid-cover  := skewed-taking
 
 formal-skewed-stage2: $(FORMAL_BUILD)/state/skewed-stop.il
-formal-skewed-mid formal-skewed-mid-cover: $(FORMAL_BUILD)/state/skewed-capture.il
+formal-skewed-stage3: $(FORMAL_BUILD)/state/skewed-capture.il
+formal-skewed-mid formal-skewed-mid-cover: $(FORMAL_BUILD)/state/skewed-taking.il
 
 # ONE-LINE FAULT ON A COPY
 # make formal-fault FAULT_FILE=rtl/... FAULT_OLD='text' FAULT_NEW='text' FAULT_PROOF=skewed FAULT_TEST=rnd

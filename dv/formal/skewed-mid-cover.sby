@@ -1,7 +1,7 @@
 [options]
 mode cover
 multiclock off
-depth 25
+depth 20
 timeout 3600
 
 [engines]

@@ -2,7 +2,7 @@
 mode bmc
 multiclock off
 vcd_sim on
-depth 25
+depth 20
 timeout 3600
 
 [engines]

@@ -9,9 +9,11 @@ timeout 3600
 abc bmc3
 
 [script]
-# The IDF cipher is replaced by the table of bslc_fv_idf_cipher.sv.
+# The IDF cipher is replaced by the table of bslc_fv_idf_cipher.sv. Three
+# writeback trackers leave control two, so a write can meet a line in motion
+# while a replay holds the other.
 exec -- grep -v bslc_idf_cipher.v rtl/bslc_skewed.f > fv_rtl.f
-read_slang -U SYNTHESIS -D FORMAL -D FV_REACH -f fv_rtl.f -f dv/formal/sctl.f --top bslc_fv_sctl
+read_slang -U SYNTHESIS -D FORMAL -D FV_REACH -G WBTS=3 -f fv_rtl.f -f dv/formal/sctl.f --top bslc_fv_sctl
 hierarchy -top bslc_fv_sctl
 proc
 flatten
