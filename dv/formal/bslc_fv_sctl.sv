@@ -306,6 +306,7 @@ module bslc_fv_sctl #(
       c_capture_takes : cover (u_sctl.u_reloc.cap_commit_s8 && u_sctl.u_reloc.cap_vec_s8 != '0);
       c_move_commit : cover (u_sctl.u_reloc.move_commit_s8 && !u_sctl.u_reloc.move_fail_s8);
 `ifdef BSLC_DECOUPLED
+      c_mshr_busy : cover (|fv_mshr_busy);
       c_motion_write : cover (u_sctl.u_reloc.motion_wr_s8);
       c_capture_drop : cover (u_sctl.u_reloc.cap_abandon_s8);
       c_evict_pass : cover (u_sctl.u_mshr.mshr_evict_done);

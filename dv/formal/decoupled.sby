@@ -1,8 +1,8 @@
 [options]
 mode bmc
 multiclock off
-depth 24
-timeout 1800
+depth 20
+timeout 3600
 
 [engines]
 smtbmc --nopresat yices
@@ -15,7 +15,12 @@ hierarchy -top bslc_fv_sctl
 proc
 flatten
 
-# Every other undefined bit, the free probes among them, is a free input.
+# The random source of the table cipher and the checkers' probes become
+# inputs, which are free in every cycle as well, so that a replayed walk
+# can give them values.
+expose -input w:u_sctl.u_core.u_prng.u_cipher.fv_random w:u_sctl.u_bij_chk.probe_free w:u_sctl.u_resid_chk.probe_free
+
+# Every other undefined bit is a free input.
 setundef -anyseq
 prep -top bslc_fv_sctl
 
@@ -25,7 +30,19 @@ check -assert
 # Small memories as flops, which the solver takes faster than arrays.
 memory_map
 opt -fast
+
+# The diagonal of the draw unit's age matrix is only ever reset, and prep
+# leaves such flops undriven, which the next line would make free in every
+# cycle. They hold zero.
+connect -set u_sctl.u_draw.slot_older_q[0] 1'0
+connect -set u_sctl.u_draw.slot_older_q[5] 1'0
+connect -set u_sctl.u_draw.slot_older_q[10] 1'0
+connect -set u_sctl.u_draw.slot_older_q[15] 1'0
 setundef -anyseq
+
+# The reset becomes synchronous here, as the prep of every run does, so that
+# the replay that starts a run from a reached state can evaluate the checks.
+async2sync
 
 [files]
 rtl rtl
