@@ -50,3 +50,6 @@ export FAULT_FILE FAULT_OLD FAULT_NEW FAULT_PROOF FAULT_TEST
 formal-fault:
 	SIM_TEMPLATE='$(SIM_TEMPLATE)' dv/formal/fault.sh "$$FAULT_FILE" "$$FAULT_OLD" "$$FAULT_NEW" \
 	  "$$FAULT_PROOF" $$FAULT_TEST
+
+# The decoupled runs from reached states.
+include $(FORMAL_SRC)/decoupled.mk
