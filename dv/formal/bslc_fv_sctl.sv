@@ -413,6 +413,7 @@ module bslc_fv_sctl #(
       cover (u_sctl.u_core.u_mnt.res_valid && u_sctl.u_core.u_mnt.res_again &&
              u_sctl.u_core.u_mnt.res_kind != SCTL_PASS_REDIRTY);
 `ifdef BSLC_DECOUPLED
+      c_mshr_busy : cover (|fv_mshr_busy);
       c_motion_write : cover (u_sctl.u_reloc.motion_wr_s8);
       c_capture_drop : cover (u_sctl.u_reloc.cap_abandon_s8);
       c_evict_pass : cover (u_sctl.u_mshr.mshr_evict_done);
