@@ -923,9 +923,8 @@ task automatic t_dec_reloc_full();
       mover = la_of(s, word[31:0]);
       if (!word[TE_VALID_BIT] || !at.exists(mover) || at[mover] % ROWS < p ||
           at[mover] % ROWS >= q) begin
-        fail($sformatf("rows %0d to %0d: line %09x left from bank %0d row %0d, which now holds %s%09x (valid %0d), and no line that missed took its data entry",
-                       p, q - 1, la, at[la] / ROWS, at[la] % ROWS,
-                       at.exists(mover) ? "" : "the new line ", mover, word[TE_VALID_BIT]));
+        fail($sformatf("rows %0d to %0d: line %09x left from bank %0d row %0d, which now holds %09x (valid %0d), and no line that missed took its data entry",
+                       p, q - 1, la, at[la] / ROWS, at[la] % ROWS, mover, word[TE_VALID_BIT]));
         continue;
       end
       free = dec2_move_free(mover, at[mover] / ROWS, at[mover] % ROWS + 1);
