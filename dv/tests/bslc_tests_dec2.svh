@@ -89,9 +89,9 @@ task automatic dec2_batch(int s, la_t batch[$], bit dirty, string what, bit stri
       wrote = 0;
       for (int k = log_start; k < dn_log.size(); k++)
         if (dn_log[k].write && dn_log[k].addr[39:6] == batch[i]) wrote = 1;
-      if ((strict || (dirty && !wrote)))
+      if (strict || (dirty && !wrote))
         dec2_err(errs, $sformatf("%s: line %09x not resident after its miss%s", what, batch[i],
-                       dirty && !wrote ? ", and not written back" : ""));
+                                 dirty && !wrote ? ", and not written back" : ""));
       dec2_batch_evicted++;
       continue;
     end
@@ -110,7 +110,7 @@ task automatic dec2_batch(int s, la_t batch[$], bit dirty, string what, bit stri
       owner_la = prior[w.dent].la;
       if (dec2_here.exists(owner_la))
         dec2_err(errs, $sformatf("%s: line %09x kept its place although its data entry %0d went to %09x",
-                       what, prior[w.dent].la, w.dent, batch[i]));
+                                 what, prior[w.dent].la, w.dent, batch[i]));
       continue;
     end
     rp = 288'(rp_before[w.dent]);
@@ -127,15 +127,15 @@ task automatic dec2_batch(int s, la_t batch[$], bit dirty, string what, bit stri
       its_dent = dent_of(loc / ROWS, loc % ROWS, word);
       if (!dec2_here.exists(owner_la) && !taken.exists(its_dent))
         dec2_err(errs, $sformatf("%s: line %09x left when entry %0d, whose stale pointer named its location, was drawn",
-                       what, la_of(s, word[31:0]), w.dent));
+                                 what, owner_la, w.dent));
     end
   end
   foreach (prior[d]) begin
     la_t owner_la;
     owner_la = prior[d].la;
     if (!taken.exists(d) && !dec2_here.exists(owner_la))
-      dec2_err(errs, $sformatf("%s: line %09x left the slice and no new line took its data entry %0d", what,
-                     prior[d].la, d));
+      dec2_err(errs, $sformatf("%s: line %09x left the slice and no new line took its data entry %0d",
+                               what, owner_la, d));
   end
 endtask
 
