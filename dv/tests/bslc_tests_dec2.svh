@@ -1071,6 +1071,83 @@ task automatic t_dec_fill_err();
   finish_test("dec_fill_err");
 endtask
 
+// EVERY CANDIDATE HELD
+// Read misses of 24 lines of one row pair take all 24 tags of the two rows,
+// and memory holds their fills. A read of a 25th line of the rows must then
+// wait with no fetch of its own until a fill is let go, and afterwards
+// replace one of the 24 in place.
+task automatic t_dec_all_held();
+  la_t both[$];
+  la_t y;
+  int s;
+  int ys;
+  int start;
+  int log_start;
+  bit fetched;
+  where_t held [la_t];
+  dec_only("dec_all_held");
+  start_block();
+  dn_log_en = 1;
+  s = 2;
+  dec2_find(s, $urandom_range(ROWS - 1), $urandom_range(ROWS - 1), 2 * DEC_WAYS + 1, both);
+  y = both.pop_back();
+  log_start = dn_log.size();
+  foreach (both[i]) begin
+    dn_rd_hold[both[i]] = 1;
+    void'(rd(i % PORTS, 8'(i % 16), pa_of(both[i]), 1));
+  end
+  start = int'(cycle);
+  while (count_dn_reads(both, log_start) < both.size() && int'(cycle) - start < 3000)
+    @(posedge clk);
+  if (count_dn_reads(both, log_start) < both.size())
+    fail($sformatf("only %0d of %0d fills sent while memory holds them",
+                   count_dn_reads(both, log_start), both.size()));
+  wait_cycles(50);
+  snapshot();
+  foreach (both[i]) begin
+    where_t w;
+    w = find_line(both[i]);
+    if (w.found) held[both[i]] = w;
+  end
+  ys = rd(0, 8'h3F, pa_of(y), 1);
+  wait_cycles(400);
+  fetched = 0;
+  for (int k = log_start; k < dn_log.size(); k++)
+    if (!dn_log[k].write && dn_log[k].addr[39:6] == y) fetched = 1;
+  if (fetched) fail("the read of the 25th line was fetched while every candidate was held");
+  if (txn[ys].done) fail("the read of the 25th line completed while every candidate was held");
+  dn_rd_hold.delete();
+  wait_idle();
+  if (!txn[ys].done) fail("the read of the 25th line did not complete after the fills");
+  begin
+    dec_owner_t own [int];
+    where_t w;
+    int gone;
+    snapshot();
+    dec2_present(s);
+    dec_owners(s, own);
+    w = find_line(y);
+    gone = 0;
+    foreach (both[i])
+      if (!dec2_here.exists(both[i])) begin
+        gone++;
+        if (w.found && held.exists(both[i]) &&
+            (w.bank != held[both[i]].bank || w.row != held[both[i]].row ||
+             w.dent != held[both[i]].dent))
+          fail($sformatf("the 25th line took bank %0d row %0d entry %0d, the line it replaced had bank %0d row %0d entry %0d",
+                         w.bank, w.row, w.dent, held[both[i]].bank, held[both[i]].row,
+                         held[both[i]].dent));
+      end
+    if (!w.found) fail("the 25th line is not resident");
+    if (gone != 1)
+      fail($sformatf("%0d of the 24 lines left for the 25th, expected one", gone));
+    $display("dec_all_held: %0d of the 24 tags visible while held, the 25th line waited %0d cycles, then took bank %0d row %0d entry %0d",
+             held.size(), txn[ys].t_done - txn[ys].t_addr, w.bank, w.row, w.dent);
+  end
+  foreach (both[i]) void'(rd(i % PORTS, 8'(i % 16), pa_of(both[i]), 1));
+  finish_test("dec_all_held");
+endtask
+
 // DISPATCH
 task automatic run_test_dec2(string name, output bit found);
   found = 1;
@@ -1083,6 +1160,7 @@ task automatic run_test_dec2(string name, output bit found);
     "dec_reloc_full": t_dec_reloc_full();
     "dec_fill_err": t_dec_fill_err();
     "dec_mnt_full": t_dec_mnt_full();
+    "dec_all_held": t_dec_all_held();
     default: found = 0;
   endcase
 endtask
