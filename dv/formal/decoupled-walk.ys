@@ -1,5 +1,5 @@
-# Passes of decoupled.sby on the walk top, then the walk itself. The make
-# rule reads the design first and names the trace.
+# The passes of decoupled.sby, applied to the walk top. The make rule reads
+# the design before them and simulates the walk after them.
 hierarchy -top bslc_fv_walk_dec
 proc
 flatten
@@ -13,6 +13,8 @@ prep -top bslc_fv_walk_dec
 check -assert
 memory_map
 opt -fast
+
+# The draw unit's age diagonal holds zero, as in decoupled.sby.
 connect -set u_fv.u_sctl.u_draw.slot_older_q[0] 1'0
 connect -set u_fv.u_sctl.u_draw.slot_older_q[5] 1'0
 connect -set u_fv.u_sctl.u_draw.slot_older_q[10] 1'0
