@@ -2,7 +2,7 @@
 mode bmc
 multiclock off
 depth 24
-timeout 3600
+timeout 5400
 
 [engines]
 smtbmc --nopresat yices
