@@ -8,7 +8,7 @@
 # the model under SCOPE that the trace lacks is added with an unknown value.
 # An expectation names a signal under SCOPE and its value, in decimal, in
 # the state in which the walk's counter walk_cycle reads C. That is the state
-# that a replay of C + 1 cycles leaves.
+# that a replay of C cycles leaves.
 import argparse
 import re
 import sys
