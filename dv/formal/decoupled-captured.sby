@@ -1,7 +1,7 @@
 [options]
 mode bmc
 multiclock off
-depth 18
+depth 24
 timeout 3600
 
 [engines]
