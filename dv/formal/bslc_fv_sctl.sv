@@ -260,7 +260,7 @@ module bslc_fv_sctl #(
 
       // Four line addresses are enough to meet on every row, line and lock,
       // and they keep the IDF inputs small.
-      assume (xsl_req[BSLC_REQ_TAG_LSB+2+:BSLC_TAG_W-2] == '0);
+      a_four_lines : assume (xsl_req[BSLC_REQ_TAG_LSB+2+:BSLC_TAG_W-2] == '0);
 
       // The data side frees only queue entries it was given.
       assume (!sdat_dop_credit || env_dop_outstanding != 6'd0);
