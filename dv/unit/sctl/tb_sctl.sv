@@ -735,8 +735,9 @@ module tb_sctl_harness #(
             fill_fail_count++;
             if (res_way.exists(tag)) begin
               automatic int w = res_way[tag];
-              model_occ[slots[w][idf_row(tag, w)].part]--;
-              slots[w][idf_row(tag, w)].valid = 1'b0;
+              automatic int r = idf_row(tag, w);
+              model_occ[slots[w][r].part]--;
+              slots[w][r].valid = 1'b0;
               res_way.delete(tag);
             end
           end

@@ -46,6 +46,7 @@ module tb_sctl_reloc_harness #(
   logic [      127:0] kc_key = '0;
   logic               kc_epoch = 1'b0;
   logic               kc_trans_active = 1'b0;
+  logic               trans_start = 1'b0;
   logic               blk_init_done = 1'b0;
   logic               sl_init_done;
   logic               sl_reloc_done;
@@ -218,15 +219,19 @@ module tb_sctl_reloc_harness #(
 
   task automatic start_transition(logic [127:0] key);
     load_key(!kc_epoch, key);
-    kc_trans_active <= 1'b1;
+    trans_start <= 1'b1;
     @(posedge clk);
+    trans_start <= 1'b0;
   endtask
 
   // Every transition captures each row once.
   int captures_at_start = 0;
 
+  // One process drives the transition flag, so that Verilator accepts it.
   always @(posedge clk) begin
-    if (rst_n && kc_trans_active && sl_reloc_done) begin
+    if (trans_start) begin
+      kc_trans_active <= 1'b1;
+    end else if (rst_n && kc_trans_active && sl_reloc_done) begin
       kc_trans_active <= 1'b0;
       kc_epoch <= !kc_epoch;
       transitions++;
@@ -820,7 +825,10 @@ module tb_sctl_reloc_harness #(
     @(posedge clk);
     #1;
     kc_key_valid <= 1'b0;
-    kc_trans_active <= 1'b1;
+    trans_start <= 1'b1;
+    @(posedge clk);
+    #1;
+    trans_start <= 1'b0;
     run_for(chunk);
     while (transitions == start + 1) run_for(200);
     wait_quiet();
