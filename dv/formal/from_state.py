@@ -3,15 +3,15 @@
 # from reset, so that a later run can start there.
 #   dv/formal/from_state.py STATE.il --run RUN (--cover NAME | --reach NAME) [--back N]
 #   dv/formal/from_state.py STATE.il (--run RUN | --sby FILE.sby) --trace FILE
-#                           [--scope NAME] [--cycles N]
+#                           [--scope NAME] [--cycles N] [--waive NAME]...
 # The model is that of the finished run RUN, or of FILE.sby, which is run for
 # one step to build it. The stimulus is either the trace with which RUN
 # reached the cover statement NAME (or, in a BMC run, broke the way-point
 # assertion NAME), cut N steps before the step in which NAME holds, or a
 # trace file (.yw, .fst or .vcd) from another source. The trace is replayed
 # on the model by the simulator of the front end, and the replay must meet
-# every assumption and every other assertion on the way. A way-point
-# assertion is left out of the model that is written.
+# every assumption and every other assertion on the way, except those named
+# by --waive. A way-point assertion is left out of the model that is written.
 import argparse
 import json
 import re
@@ -71,6 +71,7 @@ def main():
     parser.add_argument("--back", type=int, default=0)
     parser.add_argument("--scope")
     parser.add_argument("--cycles", type=int)
+    parser.add_argument("--waive", action="append", default=[])
     args = parser.parse_args()
     if (args.cover or args.reach) and not args.run:
         fail("--cover and --reach need --run")
@@ -116,6 +117,8 @@ def main():
             options += f" -scope {args.scope}"
         if args.cycles is not None:
             options += f" -n {args.cycles}"
+        if stimulus.suffix in (".vcd", ".fst"):
+            options += " -undriven-warn"
         start = args.cycles
         origin = f"the end of {stimulus}" if start is None else f"cycle {start} of {stimulus}"
 
@@ -147,11 +150,19 @@ def main():
     cycle = 0
     broken = []
     reached = []
+    sample = None
     for line in text.splitlines():
         hit = re.match(r"Simulating cycle (\d+)\.", line)
         if hit:
             cycle = int(hit.group(1))
+        hit = re.match(r"Co-simulating sample (\d+)", line)
+        if hit:
+            sample = int(hit.group(1))
         hit = re.search(r"(Assumption|Assertion) (\S+) .*failed", line)
+        # A VCD or FST replay checks the assumptions once before it applies
+        # the first inputs, so failures of that first sample are left out.
+        if hit and args.trace and hit.group(1) == "Assumption" and sample == 0:
+            continue
         if hit:
             broken.append((hit.group(1), hit.group(2).split(".")[-1], cycle))
         hit = re.search(r"Cover (\S+) .*reached", line)
@@ -163,7 +174,7 @@ def main():
         fail(f"the replay ran {cycles} cycles, not {start}, see {log}")
 
     point = [(kind, what, at) for kind, what, at in broken if kind == "Assertion" and what == args.reach]
-    others = [entry for entry in broken if entry not in point]
+    others = [entry for entry in broken if entry not in point and entry[1] not in args.waive]
     if others:
         kind, what, at = others[0]
         fail(f"the replay breaks {kind.lower()} {what} in cycle {at}, see {log}")
