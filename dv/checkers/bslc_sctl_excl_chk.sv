@@ -223,26 +223,26 @@ bind bslc_sctl bslc_sctl_resid_chk #(
     .ROWS (ROWS),
     .ST_W (ST_W)
 ) u_resid_chk (
-    .clk(clk),
-    .rst_n(rst_n),
+    .clk      (clk),
+    .rst_n    (rst_n),
     .init_done(u_core.sctl_init_done_q),
-    .tags({
-      g_bank[0].u_tag_ram.mem,
-      g_bank[1].u_tag_ram.mem,
-      g_bank[2].u_tag_ram.mem,
-      g_bank[3].u_tag_ram.mem,
-      g_bank[4].u_tag_ram.mem,
-      g_bank[5].u_tag_ram.mem,
-      g_bank[6].u_tag_ram.mem,
-      g_bank[7].u_tag_ram.mem,
-      g_bank[8].u_tag_ram.mem,
-      g_bank[9].u_tag_ram.mem,
-      g_bank[10].u_tag_ram.mem,
-      g_bank[11].u_tag_ram.mem,
-      g_bank[12].u_tag_ram.mem,
-      g_bank[13].u_tag_ram.mem,
-      g_bank[14].u_tag_ram.mem,
-      g_bank[15].u_tag_ram.mem
+    .tags     ({
+        g_bank[0].u_tag_ram.mem,
+        g_bank[1].u_tag_ram.mem,
+        g_bank[2].u_tag_ram.mem,
+        g_bank[3].u_tag_ram.mem,
+        g_bank[4].u_tag_ram.mem,
+        g_bank[5].u_tag_ram.mem,
+        g_bank[6].u_tag_ram.mem,
+        g_bank[7].u_tag_ram.mem,
+        g_bank[8].u_tag_ram.mem,
+        g_bank[9].u_tag_ram.mem,
+        g_bank[10].u_tag_ram.mem,
+        g_bank[11].u_tag_ram.mem,
+        g_bank[12].u_tag_ram.mem,
+        g_bank[13].u_tag_ram.mem,
+        g_bank[14].u_tag_ram.mem,
+        g_bank[15].u_tag_ram.mem
     })
 );
 `endif
