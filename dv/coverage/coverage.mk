@@ -16,7 +16,7 @@ COVERAGE_NEW         ?= 0
 VERILATOR_MIN_FREE_GB ?= 0
 
 coverage:
-	@rc=0; start=$$(date +%s); mkdir -p $(COVERAGE_DIR); \
+	@rc=0; start=$$(date +%s); revision=$$(git rev-parse --short HEAD); mkdir -p $(COVERAGE_DIR); \
 	VERILATOR=$(VERILATOR) VERILATOR_COVERAGE=1 VERILATOR_JOBS=$(COVERAGE_JOBS) VERILATOR_OPT=$(VERILATOR_OPT) \
 	  VERILATOR_BUILD_SLOTS=$(COVERAGE_BUILD_SLOTS) VERILATOR_UNIT_SLOTS=$(COVERAGE_UNIT_SLOTS) \
 	  VERILATOR_RUNS=$(COVERAGE_RUNS) \
@@ -25,7 +25,7 @@ coverage:
 	  VERILATOR_FLAGS='$(VERILATOR_FLAGS)' VERILATOR_REUSE=$(VERILATOR_REUSE) \
 	  VERILATOR_UNITS=$(COVERAGE_UNITS) VERILATOR_NEW=$(COVERAGE_NEW) TEST_LIST=$(TEST_LIST) \
 	  dv/verilator/run.sh $(COVERAGE_DIR) $(COVERAGE_TESTS) || rc=1; \
-	echo "$$(( $$(date +%s) - start )) $$(git rev-parse --short HEAD)" >> $(COVERAGE_DIR)/seconds; \
+	echo "$$(( $$(date +%s) - start )) $$revision" >> $(COVERAGE_DIR)/seconds; \
 	$(MAKE) --no-print-directory coverage-report || rc=1; \
 	exit $$rc
 
