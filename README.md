@@ -208,8 +208,6 @@ Verification beyond the tests (the mutants run in CI, the others outside it):
 |---|---|---|---|
 | Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met in the clean-clone CI run of bbe4104: 30 of 30 caught, none waived or proved | `make mutants` |
 | Formal proofs at small sizes | every proof passes, bounded proofs at a depth whose cover run reaches every guarded state | not met, on the RTL of b7b17c4 with the proof harness of this revision. Skewed build: the proof from reset passes to 25 cycles and its cover run reaches two MSHRs on one row (step 23), the proof with maintenance running passes to 20 cycles and reaches a maintenance pass on a locked line (step 17), and the proof from a state that three staged runs reach, two cycles before the first row capture commits, passes for 20 cycles, and its cover run reaches the capture with a tracker, a swap-entry write and a destination pass (steps 2, 9 and 11). The decoupled proof found no counterexample through step 20 and ended without an answer after 1,800 s, and its cover run misses the relocation and evict-pass covers (not run again). The commit-order queue keeps order (unbounded). Both planted lock faults are caught by the skewed proof (steps 24 and 23) and by `rnd`, and the planted writeback-tracker lock fault is caught by neither the skewed proof nor `non_alloc` | `make formal`, `make formal-NAME` |
-| Line and branch coverage of the RTL | 90% of lines and of branches in each build | not measured on the whole list, which has not run. A subset gives 94.4% lines and 92.0% branches in the skewed build (17 top-level lines of the core and maintenance groups and tb_fifo) and 85.1% and 78.4% in the decoupled build (3 core lines and tb_fifo), on the RTL of 1b00765. 48 of 85 cover points were reached (`dv/coverage/README.rst`) | `make coverage` with `COVERAGE_TESTS` |
-| Formal proofs at small sizes | every proof passes, bounded proofs at a depth whose cover run reaches every guarded state | not met, on the RTL of 1b00765 with the proof harness of this revision: the skewed proof passes to 25 cycles, but its cover run reaches two MSHRs on one row (step 23) and no row capture, destination pass or swap-entry write; the decoupled proof found no counterexample through step 20 and ended without an answer after 1,800 s; the commit-order queue keeps order (unbounded). Both planted lock faults are caught by the skewed proof and by `rnd` | `make formal` |
 | Line and branch coverage of the RTL | 90% of lines and of branches in each build | not met, because the whole list has not run: on the RTL of b7b17c4 the lines that ran give 98.00% lines and 96.54% branches in the skewed build and 97.88% and 95.49% in the decoupled build (97.79% and 96.80% merged, every folder above 90%), from 67 of the 106 top-level lines and 15 of the 83 unit lines. 37 top-level and 66 unit lines did not run, the two weights lines did not finish in Verilator and two unit benches do not build in it. 57 of 85 cover points were reached (`dv/coverage/README.rst`) | `make coverage` |
 
 ## Known issues
