@@ -774,6 +774,8 @@ module tb_sctl_harness #(
           outstanding[k].t_send = cycle;
         end
       end
+    end else begin
+      sdat_wbt_valid <= '0;
     end
   end
 
@@ -1183,7 +1185,6 @@ module tb_sctl_harness #(
     dop_deq = 0;
     victim_pending = 1'b0;
     credits = REQ_DEPTH;
-    sdat_wbt_valid <= '0;
     model_hits = 0;
     model_misses = 0;
     dut_hits = 0;
