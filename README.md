@@ -116,14 +116,15 @@ wall and CPU time of every test and their totals, and `make mutants` prints
 those of its runs. Unpinned, the simulator's helper threads spread over idle
 cores and took two to three times the CPU time for the same runs.
 
-On revision b910efc a clean clone, run as
-`env HOME=$(mktemp -d) bash -c 'time .ci/run'` on an 8-core machine (8 test
-jobs) while a regression run took four other cores, took 12 min 43 s of wall
-time and 48.3 CPU minutes (45.9 user, 2.4 system). Its 189 tests passed in
-41.4 CPU minutes, the 30 mutants were all killed in 4.8, and lint,
-elaboration and the checks of the generated files took the rest. The CPU time
-of a run changes with the load of the machine, by up to half in the runs we
-made.
+On revision b3c3502 a clean clone, run as
+`env -i PATH=$PATH HOME=$(mktemp -d) bash -c '/usr/bin/time .ci/run'` on an
+8-core machine (8 test jobs) while coverage and proof runs kept its load
+average at 10 to 18, passed in 20 min 43 s of wall time and 59.6 CPU minutes
+(56.7 user, 2.9 system). Its 212 tests passed and the two known failing lines
+failed as listed, in 52.2 CPU minutes, the 30 mutants were all killed in 4.7,
+and lint, elaboration and the checks of the generated files took the rest.
+The CPU time of a run changes with the load of the machine, by up to half in
+the runs we made.
 
 ### Full regression
 
