@@ -11,6 +11,9 @@ COVERAGE_BUILD_SLOTS ?= 2
 COVERAGE_UNIT_SLOTS  ?= 4
 COVERAGE_RUNS        ?= 4
 COVERAGE_CORES       ?= 4
+# the output folder of a whole make test, whose simulator logs then give the
+# cover points in place of the Verilator runs
+COVERAGE_COVER_LOGS  ?=
 COVERAGE_BUILD_CORES ?= 2
 COVERAGE_NEW         ?= 0
 VERILATOR_MIN_FREE_GB ?= 0
@@ -33,7 +36,8 @@ coverage:
 coverage-report:
 	$(PYTHON) dv/coverage/coverage.py --data $(COVERAGE_DIR) --list $(TEST_LIST) \
 	  --known dv/known_issues.list --exclusions dv/coverage/exclusions.txt \
-	  --min $(COVERAGE_MIN) --units $(COVERAGE_UNITS)
+	  --min $(COVERAGE_MIN) --units $(COVERAGE_UNITS) \
+	  $(if $(COVERAGE_COVER_LOGS),--cover-logs $(COVERAGE_COVER_LOGS))
 
 # sources annotated with the merged counts, for finding holes
 coverage-annotate:

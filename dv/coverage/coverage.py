@@ -208,6 +208,8 @@ def main():
     parser.add_argument("--units", type=int, default=0, help="1 adds the unit benches")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--holes", type=int, default=10)
+    parser.add_argument("--cover-logs", default="",
+                        help="output folder of the simulator's make test, whose logs give the cover points")
     args = parser.parse_args()
 
     problems = []
@@ -359,11 +361,25 @@ def main():
     # Every run's log ends with one COVER line per point and instance. The
     # counts are summed over the runs, and a point that no run reached must
     # be listed in the known issues as cover:NAME.
+    # With --cover-logs the counts come from the simulator's logs of every
+    # line instead, and a line without a passing log there is a problem,
+    # unless it is a known failing line.
     cover_counts = collections.Counter()
     cover_runs = 0
+    cover_source = "the Verilator runs that passed"
+    if args.cover_logs:
+        cover_source = f"the simulator logs in {args.cover_logs}"
     for name, key, group in selected:
         log = os.path.join(args.data, "logs", name + ".log")
-        if name not in passed_runs or not os.path.exists(log):
+        if args.cover_logs:
+            log = os.path.join(args.cover_logs, name + ".log")
+            result = os.path.join(args.cover_logs, name + ".result")
+            verdict = open(result).read().split()[:1] if os.path.exists(result) else []
+            if verdict != ["PASS"]:
+                if name not in known:
+                    problems.append(f"{name}: no passing simulator log in {args.cover_logs}")
+                continue
+        elif name not in passed_runs or not os.path.exists(log):
             continue
         found = False
         with open(log, errors="replace") as handle:
@@ -376,7 +392,7 @@ def main():
                     problems.append(f"{log}: unparsed cover line {line.strip()[:80]}")
         cover_runs += found
     say()
-    say(f"Cover points of the checkers: {len(cover_counts)}, summed over {cover_runs} runs")
+    say(f"Cover points of the checkers: {len(cover_counts)}, summed over {cover_runs} runs of {cover_source}")
     for point in sorted(cover_counts):
         note = ""
         if not cover_counts[point]:
