@@ -56,6 +56,9 @@ module bslc_axi_mem_bfm #(
     bit [1:0] resp;
     bit [255:0] data[$];
     bit [31:0] strb[$];
+    int seq;                     // write number, from 1
+    int after[$];                // writes whose B a reordered read waits for
+    bit passed;                  // a later write of the line went first
   } burst_t;
 
   burst_t rd_pend[$];
@@ -67,6 +70,7 @@ module bslc_axi_mem_bfm #(
   int ar_low;
   int aw_low;
   int w_low;
+  int wr_seq;
 
   // R INTERLEAVING KNOBS
   // Percent of beats that move to another read, -1 takes 50 while dn_jitter is on and
@@ -88,6 +92,8 @@ module bslc_axi_mem_bfm #(
   initial begin
     int value;
     if ($value$plusargs("DN_INTERLEAVE=%d", value)) r_interleave_pct = value;
+    if ($test$plusargs("DN_REORDER")) dn_reorder = 1;
+    if ($test$plusargs("DN_NO_OPEN_CHECK")) dn_open_check = 0;
   end
 
   // READY is never low for more than 16 cycles in a row while VALID is high
@@ -126,6 +132,42 @@ module bslc_axi_mem_bfm #(
   function automatic bit write_open(la_t la);
     foreach (wr_pend[i]) if (slice_id(wr_pend[i].id) && wr_pend[i].addr[39:6] == la) return 1;
     foreach (aw_pend[i]) if (slice_id(aw_pend[i].id) && aw_pend[i].addr[39:6] == la) return 1;
+    return 0;
+  endfunction
+
+  // REORDERING AROUND AN OPEN WRITE
+  // A read keeps the contents it found at its AR. In reorder mode its R also
+  // waits for the B of every slice write of its line that was open then, and
+  // of two open slice writes of one line with different IDs the later is
+  // answered and applied first, as AXI allows between IDs.
+  function automatic void open_writes(la_t la, output int seqs[$]);
+    seqs.delete();
+    foreach (wr_pend[i])
+      if (slice_id(wr_pend[i].id) && wr_pend[i].addr[39:6] == la) seqs.push_back(wr_pend[i].seq);
+    foreach (aw_pend[i])
+      if (slice_id(aw_pend[i].id) && aw_pend[i].addr[39:6] == la) seqs.push_back(aw_pend[i].seq);
+  endfunction
+
+  function automatic bit seq_open(int seq);
+    foreach (wr_pend[i]) if (wr_pend[i].seq == seq) return 1;
+    foreach (aw_pend[i]) if (aw_pend[i].seq == seq) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit read_waits(burst_t r);
+    foreach (r.after[k]) if (seq_open(r.after[k])) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit write_passed(burst_t w);
+    if (!dn_reorder || !slice_id(w.id)) return 0;
+    foreach (wr_pend[i])
+      if (slice_id(wr_pend[i].id) && wr_pend[i].id != w.id && wr_pend[i].seq > w.seq &&
+          wr_pend[i].addr[39:6] == w.addr[39:6])
+        return 1;
+    foreach (aw_pend[i])
+      if (slice_id(aw_pend[i].id) && aw_pend[i].id != w.id && aw_pend[i].addr[39:6] == w.addr[39:6])
+        return 1;
     return 0;
   endfunction
 
@@ -179,7 +221,7 @@ module bslc_axi_mem_bfm #(
     if (slice_of(a[39:6]) != PORT)
       fail($sformatf("master %0d %s of line %09x that belongs to slice %0d", PORT, dir, a[39:6],
                      slice_of(a[39:6])));
-    if (write_open(a[39:6]))
+    if (dn_open_check && write_open(a[39:6]))
       fail($sformatf("master %0d %s id %02x to line %09x while a write of it is open", PORT, dir,
                      id, a[39:6]));
   endfunction
@@ -213,7 +255,13 @@ module bslc_axi_mem_bfm #(
       foreach (seen[j]) if (seen[j] == q[i].id) older = 1;
       if (!older) begin
         seen.push_back(q[i].id);
-        if (q[i].t_ready <= cycle && !held(reads, q[i].addr)) cand.push_back(i);
+        if (q[i].t_ready <= cycle && !held(reads, q[i].addr) &&
+            !(reads ? read_waits(q[i]) : write_passed(q[i])))
+          cand.push_back(i);
+        else if (!reads && !q[i].passed && write_passed(q[i])) begin
+          q[i].passed = 1;
+          dn_reordered[PORT]++;
+        end
       end
     end
     if (cand.size() == 0) return -1;
@@ -279,6 +327,11 @@ module bslc_axi_mem_bfm #(
         r.t_accept = cycle;
         r.t_ready = cycle + rd_latency(araddr[39:6]) + jitter();
         r.resp = OKAY;
+        r.after.delete();
+        if (dn_reorder && slice_id(arid)) begin
+          open_writes(araddr[39:6], r.after);
+          if (r.after.size() > 0) dn_reordered[PORT]++;
+        end
         for (int k = 0; k <= int'(arlen); k++) begin
           a = beat_addr(araddr, arsize, arlen, arburst, k);
           if (k == 0 || a[39:6] != beat_addr(araddr, arsize, arlen, arburst, k - 1) >> 6) begin
@@ -344,6 +397,9 @@ module bslc_axi_mem_bfm #(
         w.strb.delete();
         w.t_ready = 0;
         w.resp = OKAY;
+        w.seq = ++wr_seq;
+        w.passed = 0;
+        w.after.delete();
         w.id = awid;
         w.addr = awaddr;
         w.len = awlen;

@@ -867,6 +867,9 @@ package bslc_tb_pkg;
   bit dn_b_hold [la_t];          // no B of a write of the line is sent while set
   int dn_lat_seen;               // longest response time given, holds included
   bit dn_strict = 1;             // no overlapping downstream line accesses from the slices
+  bit dn_open_check = 1;         // fail a slice read or write of a line whose slice write is open
+  bit dn_reorder;                // answer reads and later writes of a line ahead of its open write
+  longint unsigned dn_reordered [SLICES];   // reads and writes answered ahead of an open write
   longint unsigned dn_r_busy [SLICES];
   longint unsigned dn_ar_count [SLICES];
   longint unsigned dn_aw_count [SLICES];
