@@ -1740,6 +1740,7 @@ endtask
 `include "bslc_tests_reach.svh"
 `include "bslc_tests_mntx.svh"
 `include "bslc_tests_dec2.svh"
+`include "bslc_tests_wbt.svh"
 
 // GROUP SELECTION
 // A model built with BSLC_TB_GROUP_<NAME> dispatches that group alone, so that
@@ -1789,6 +1790,10 @@ endtask
 `define BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_DEC2
 `endif
+`ifdef BSLC_TB_GROUP_WBT
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_WBT
+`endif
 
 `ifndef BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_CORE
@@ -1802,6 +1807,7 @@ endtask
 `define BSLC_TB_RUN_REACH
 `define BSLC_TB_RUN_MNTX
 `define BSLC_TB_RUN_DEC2
+`define BSLC_TB_RUN_WBT
 `endif
 
 // CORE GROUP
@@ -1874,6 +1880,9 @@ task automatic run_test(string name);
 `endif
 `ifdef BSLC_TB_RUN_DEC2
   if (!found) run_test_dec2(name, found);
+`endif
+`ifdef BSLC_TB_RUN_WBT
+  if (!found) run_test_wbt(name, found);
 `endif
   if (!found) begin
     fail($sformatf("unknown test %s", name));
