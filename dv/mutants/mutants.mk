@@ -11,14 +11,16 @@ MUTANT_CLEAN_RESULTS ?= $(BUILD_DIR)/test
 .PHONY: mutants mutants-draw
 
 # The draw from the committed candidate list must give exactly the lines of the
-# table. Only the texts are compared, because the file of a row follows its line
-# when a file is split, and the runner fails a row whose text is not found
-# exactly once in its file.
+# drawn rows. Only the texts are compared, because the file of a row follows its
+# line when a file is split, and the runner fails a row whose text is not found
+# exactly once in its file. Rows whose id starts with H were added by hand and
+# take no part in the draw.
 mutants-draw:
 	@mkdir -p $(MUTANT_BUILD)
 	$(MUTANT_DIR)/draw.sh $(MUTANT_DIR)/candidates.tsv > $(MUTANT_BUILD)/drawn.tsv
 	cut -f5 $(MUTANT_BUILD)/drawn.tsv | sort > $(MUTANT_BUILD)/drawn.lines
-	grep -v '^#' $(MUTANT_TABLE) | cut -f6 | sort | diff - $(MUTANT_BUILD)/drawn.lines
+	grep -v '^#' $(MUTANT_TABLE) | awk -F'\t' '$$1 !~ /^H/' | cut -f6 | sort | \
+	  diff - $(MUTANT_BUILD)/drawn.lines
 
 # Each row runs its test on a copy of the tree with the fault applied.
 mutants: tools-check mutants-draw

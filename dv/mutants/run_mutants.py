@@ -182,6 +182,7 @@ def main():
     parser.add_argument("--time-min", type=int, default=300, help="least wall-clock seconds per run")
     parser.add_argument("--time-factor", type=int, default=10, help="limit as a multiple of the clean run")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
+    parser.add_argument("--list", action="store_true", help="print the selected rows and stop")
     args = parser.parse_args()
 
     for name in ("SIM_TEMPLATE", "SIM_BUILD_ERROR", "SIM_RUN_ERROR"):
@@ -192,11 +193,18 @@ def main():
     jobs = max(1, min(args.jobs, MAX_JOBS))
 
     root = pathlib.Path.cwd()
-    rows = [row for row in read_table(args.table) if re.search(args.filter, row["id"])]
+    table = read_table(args.table)
+    rows = [row for row in table if re.search(args.filter, row["id"])]
     waived = read_reasons(args.waived, "waived", MAX_WAIVED)
     proved = read_reasons(args.proved, "proved")
     if not rows:
         sys.exit("no mutant selected")
+    print(f"{len(table)} rows in {args.table}, {len(rows)} selected, {len(waived)} waived "
+          f"(at most {MAX_WAIVED}), {len(proved)} proved", flush=True)
+    if args.list:
+        for row in rows:
+            print(f"{row['id']:4s} {row['file']} {row['test']}")
+        return
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
 
