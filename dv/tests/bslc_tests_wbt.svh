@@ -103,7 +103,7 @@ task automatic wbt_requests(int c, la_t v, int round, ref int reqs[$]);
     WBT_EVICT_READ_NA: reqs.push_back(rd(p, 8'h10, pa_of(v), 1, 5, INCR, CACHE_WALLOC));
     WBT_EVICT_AROUND: begin
       reqs.push_back(wr(p, 8'h10, pa_of(v) + 8, 2, 3, INCR, CACHE_RALLOC));
-      reqs.push_back(wr((p + 1) % PORTS, 8'h11, pa_of(v) + 40, 1, 3, INCR, CACHE_NONE_ALLOC));
+      reqs.push_back(wr((p + 1) % PORTS, 8'h11, pa_of(v) + 40, 1, 3, INCR, CACHE_RALLOC));
     end
     WBT_EVICT_FULL: reqs.push_back(wr(p, 8'h10, pa_of(v), 1, 5, INCR, CACHE_WBACK));
     WBT_EVICT_PART: reqs.push_back(wr(p, 8'h10, pa_of(v) + 16, 1, 4, INCR, CACHE_WBACK));
