@@ -80,6 +80,16 @@ if [ -z "$groups" ]; then
   echo "no test group found in dv/tests"
   exit 1
 fi
+# A unit bench may split its dispatch the same way, into blocks of case items
+# under `ifdef BSLC_TB_RUN_NAME, which give its +test= names the group name.
+groups+=$'\n'$(awk '
+  FNR == 1 { bench = "" }
+  /^module [A-Za-z0-9_]+/ && bench == "" { bench = $2; sub(/[;(#].*$/, "", bench) }
+  /^`ifdef BSLC_TB_RUN_[A-Z0-9_]+$/ { group = tolower(substr($2, 13)); next }
+  /^`endif/ { group = "" }
+  group != "" && match($0, /^ *"[A-Za-z0-9_]+":/) {
+    name = substr($0, RSTART, RLENGTH); gsub(/[ ":]/, "", name); print bench ":" name, group }
+  ' dv/unit/*/*.sv)
 lines=$(awk -v map="$groups" '
   BEGIN { n = split(map, m, "\n"); for (i = 1; i <= n; i++) { split(m[i], pair, " "); group[pair[1]] = pair[2] } }
   {
@@ -89,6 +99,8 @@ lines=$(awk -v map="$groups" '
       for (i = 5; i <= NF; i++) if ($i ~ /^\+TEST=/) test = substr($i, 7)
       if (!(test in group)) { print "no group has test " test " of line " $1 > "/dev/stderr"; bad = 1 }
       key = key "/" group[test]
+    } else {
+      for (i = 5; i <= NF; i++) if ($i ~ /^\+test=/ && ($3 ":" substr($i, 7)) in group) key = key "/" group[$3 ":" substr($i, 7)]
     }
     print key, $0
   }

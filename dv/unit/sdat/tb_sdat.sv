@@ -1,3 +1,52 @@
+// GROUP SELECTION
+// A Verilator model built with BSLC_TB_GROUP_<NAME> dispatches that group alone.
+// Every task that waits is inlined into the dispatch there, and with every
+// test in one model the C++ compile had not ended after 54 minutes. Without
+// such a define every group is dispatched.
+`ifdef BSLC_TB_GROUP_SDAT_RANDOM
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_SDAT_RANDOM
+`endif
+`ifdef BSLC_TB_GROUP_SDAT_ERR
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_SDAT_ERR
+`endif
+`ifdef BSLC_TB_GROUP_SDAT_LINES
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_SDAT_LINES
+`endif
+`ifdef BSLC_TB_GROUP_SDAT_DOUBLE
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_SDAT_DOUBLE
+`endif
+`ifdef BSLC_TB_GROUP_SDAT_ORDER
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_SDAT_ORDER
+`endif
+`ifdef BSLC_TB_GROUP_SDAT_SWAP
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_SDAT_SWAP
+`endif
+`ifdef BSLC_TB_GROUP_SDAT_SWAP_ERRORS
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_SDAT_SWAP_ERRORS
+`endif
+`ifdef BSLC_TB_GROUP_SDAT_PERF
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_SDAT_PERF
+`endif
+
+`ifndef BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_SDAT_RANDOM
+`define BSLC_TB_RUN_SDAT_ERR
+`define BSLC_TB_RUN_SDAT_LINES
+`define BSLC_TB_RUN_SDAT_DOUBLE
+`define BSLC_TB_RUN_SDAT_ORDER
+`define BSLC_TB_RUN_SDAT_SWAP
+`define BSLC_TB_RUN_SDAT_SWAP_ERRORS
+`define BSLC_TB_RUN_SDAT_PERF
+`endif
+
 module tb_sdat;
 
   localparam int SLICE = 1;
@@ -1823,6 +1872,7 @@ module tb_sdat;
     idle(5);
     if (rready !== 1'b1 || bready !== 1'b1) fail("RREADY or BREADY low after reset");
     case (test_name)
+`ifdef BSLC_TB_RUN_SDAT_RANDOM
       "sdat_random": random_traffic(ops, 0, 0, 0, 0);
       "sdat_reloc_random": begin
         reloc_pct = 20;
@@ -1836,6 +1886,15 @@ module tb_sdat;
         rsp_ready_pct = 60;
         random_traffic(ops, 5, 5, 5, 2);
       end
+      "sdat_reset": begin
+        u_mem.ar_ready_pct = 50;
+        rsp_ready_pct = 70;
+        random_traffic(ops / 2, 5, 5, 5, 2);
+        reset_mid_traffic();
+        random_traffic(ops / 2, 5, 5, 5, 2);
+      end
+`endif
+`ifdef BSLC_TB_RUN_SDAT_ERR
       "sdat_random_err": begin
         u_mem.beat0_pct = 30;
         u_mem.ar_ready_pct = 40;
@@ -1844,28 +1903,34 @@ module tb_sdat;
         rsp_ready_pct = 60;
         random_traffic(ops, 5, 5, 5, 2);
       end
-      "sdat_reset": begin
-        u_mem.ar_ready_pct = 50;
-        rsp_ready_pct = 70;
-        random_traffic(ops / 2, 5, 5, 5, 2);
-        reset_mid_traffic();
-        random_traffic(ops / 2, 5, 5, 5, 2);
-      end
-      "sdat_op2": test_op2();
-      "sdat_victim_refill": test_victim_refill();
       "sdat_fill_error": test_fill_error();
-      "sdat_clean_double": test_clean_double();
-      "sdat_dirty_double": test_dirty_double();
-      "sdat_single": test_single();
       "sdat_error_answers": test_error_answers();
       "sdat_errout_busy": test_errout_busy();
-      "sdat_perf": test_perf();
+`endif
+`ifdef BSLC_TB_RUN_SDAT_LINES
+      "sdat_op2": test_op2();
+      "sdat_victim_refill": test_victim_refill();
+      "sdat_single": test_single();
+`endif
+`ifdef BSLC_TB_RUN_SDAT_DOUBLE
+      "sdat_clean_double": test_clean_double();
+      "sdat_dirty_double": test_dirty_double();
+`endif
+`ifdef BSLC_TB_RUN_SDAT_ORDER
       "sdat_wb_order": test_wb_order();
-      "sdat_swap": test_swap();
-      "sdat_swap_errors": test_swap_errors();
-      "sdat_swap_priority": test_swap_priority();
-      "sdat_reloc_perf": test_reloc_perf();
       "sdat_fill_interleave": test_fill_interleave();
+`endif
+`ifdef BSLC_TB_RUN_SDAT_SWAP
+      "sdat_swap": test_swap();
+      "sdat_swap_priority": test_swap_priority();
+`endif
+`ifdef BSLC_TB_RUN_SDAT_SWAP_ERRORS
+      "sdat_swap_errors": test_swap_errors();
+`endif
+`ifdef BSLC_TB_RUN_SDAT_PERF
+      "sdat_perf": test_perf();
+      "sdat_reloc_perf": test_reloc_perf();
+`endif
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_check();
