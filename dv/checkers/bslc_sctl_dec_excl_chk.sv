@@ -50,35 +50,42 @@ module bslc_sctl_dec_excl_chk #(
     mshr_trk_dent   = 1'b0;
 
     for (int i = 0; i < MSHRS; i++) begin
-      for (int j = i + 1; j < MSHRS; j++) begin
-        if (mshr_valid[i] && mshr_valid[j] && mshr_line[i] == mshr_line[j]) mshr_line_twice = 1'b1;
-        if (mshr_valid[i] && mshr_valid[j] && mshr_install[i] && mshr_install[j] &&
-            mshr_skew[i] == mshr_skew[j] && mshr_way[i] == mshr_way[j] &&
-            mshr_row[i] == mshr_row[j])
-          mshr_loc_twice = 1'b1;
-        if (mshr_dent_lock[i] && mshr_dent_lock[j] &&
-            mshr_dent[DENT_W*i+:DENT_W] == mshr_dent[DENT_W*j+:DENT_W])
-          mshr_dent_twice = 1'b1;
+      if (mshr_valid[i] || mshr_dent_lock[i]) begin
+        for (int j = i + 1; j < MSHRS; j++) begin
+          if (mshr_valid[i] && mshr_valid[j] && mshr_line[i] == mshr_line[j])
+            mshr_line_twice = 1'b1;
+          if (mshr_valid[i] && mshr_valid[j] && mshr_install[i] && mshr_install[j] &&
+              mshr_skew[i] == mshr_skew[j] && mshr_way[i] == mshr_way[j] &&
+              mshr_row[i] == mshr_row[j])
+            mshr_loc_twice = 1'b1;
+          if (mshr_dent_lock[i] && mshr_dent_lock[j] &&
+              mshr_dent[DENT_W*i+:DENT_W] == mshr_dent[DENT_W*j+:DENT_W])
+            mshr_dent_twice = 1'b1;
+        end
       end
     end
 
     for (int s = 0; s < TRACKERS; s++) begin
-      for (int t = s + 1; t < TRACKERS; t++) begin
-        if (trk_busy[s] && trk_busy[t] && trk_tag[s] == trk_tag[t]) trk_line_twice = 1'b1;
-        if (trk_busy[s] && trk_busy[t] && trk_dent[DENT_W*s+:DENT_W] == trk_dent[DENT_W*t+:DENT_W])
-          trk_dent_twice = 1'b1;
+      if (trk_busy[s]) begin
+        for (int t = s + 1; t < TRACKERS; t++) begin
+          if (trk_busy[s] && trk_busy[t] && trk_tag[s] == trk_tag[t]) trk_line_twice = 1'b1;
+          if (trk_busy[s] && trk_busy[t] && trk_dent[DENT_W*s+:DENT_W] == trk_dent[DENT_W*t+:DENT_W])
+            trk_dent_twice = 1'b1;
+        end
       end
     end
 
     for (int m = 0; m < MSHRS; m++) begin
-      for (int t = 0; t < TRACKERS; t++) begin
-        if (mshr_valid[m] && trk_busy[t] && mshr_line[m] == trk_tag[t]) mshr_trk_line = 1'b1;
-        if (mshr_valid[m] && mshr_install[m] && trk_busy[t] &&
-            (int'(mshr_skew[m]) * WAYS + int'(mshr_way[m])) == t && mshr_row[m] == cap_row)
-          mshr_trk_loc = 1'b1;
-        if (mshr_dent_lock[m] && trk_busy[t] &&
-            mshr_dent[DENT_W*m+:DENT_W] == trk_dent[DENT_W*t+:DENT_W])
-          mshr_trk_dent = 1'b1;
+      if (mshr_valid[m] || mshr_dent_lock[m]) begin
+        for (int t = 0; t < TRACKERS; t++) begin
+          if (mshr_valid[m] && trk_busy[t] && mshr_line[m] == trk_tag[t]) mshr_trk_line = 1'b1;
+          if (mshr_valid[m] && mshr_install[m] && trk_busy[t] &&
+              (int'(mshr_skew[m]) * WAYS + int'(mshr_way[m])) == t && mshr_row[m] == cap_row)
+            mshr_trk_loc = 1'b1;
+          if (mshr_dent_lock[m] && trk_busy[t] &&
+              mshr_dent[DENT_W*m+:DENT_W] == trk_dent[DENT_W*t+:DENT_W])
+            mshr_trk_dent = 1'b1;
+        end
       end
     end
   end
@@ -140,13 +147,15 @@ module bslc_sctl_dec_excl_chk #(
     wbt_line_twice = 1'b0;
     mshr_wbt_line  = 1'b0;
     for (int w = 0; w < WBTS; w++) begin
-      for (int v = w + 1; v < WBTS; v++) begin
-        if (wbt_valid[w] && wbt_valid[v] && wbt_tag[32*w+:32] == wbt_tag[32*v+:32])
-          wbt_line_twice = 1'b1;
-      end
-      for (int m = 0; m < MSHRS; m++) begin
-        if (wbt_valid[w] && mshr_valid[m] && !mshr_failed_q[m] && wbt_tag[32*w+:32] == mshr_line[m])
-          mshr_wbt_line = 1'b1;
+      if (wbt_valid[w]) begin
+        for (int v = w + 1; v < WBTS; v++) begin
+          if (wbt_valid[w] && wbt_valid[v] && wbt_tag[32*w+:32] == wbt_tag[32*v+:32])
+            wbt_line_twice = 1'b1;
+        end
+        for (int m = 0; m < MSHRS; m++) begin
+          if (wbt_valid[w] && mshr_valid[m] && !mshr_failed_q[m] && wbt_tag[32*w+:32] == mshr_line[m])
+            mshr_wbt_line = 1'b1;
+        end
       end
     end
   end

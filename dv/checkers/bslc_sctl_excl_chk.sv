@@ -61,29 +61,37 @@ module bslc_sctl_excl_chk #(
     mshr_trk_loc    = 1'b0;
 
     for (int i = 0; i < MSHRS; i++) begin
-      for (int j = i + 1; j < MSHRS; j++) begin
-        if (mshr_valid[i] && mshr_valid[j] && mshr_line[i] == mshr_line[j]) mshr_line_twice = 1'b1;
-        if (mshr_valid[i] && mshr_valid[j] && mshr_install[i] && mshr_install[j] &&
-            mshr_way[i] == mshr_way[j] && mshr_row[i] == mshr_row[j])
-          mshr_loc_twice = 1'b1;
+      if (mshr_valid[i]) begin
+        for (int j = i + 1; j < MSHRS; j++) begin
+          if (mshr_valid[i] && mshr_valid[j] && mshr_line[i] == mshr_line[j])
+            mshr_line_twice = 1'b1;
+          if (mshr_valid[i] && mshr_valid[j] && mshr_install[i] && mshr_install[j] &&
+              mshr_way[i] == mshr_way[j] && mshr_row[i] == mshr_row[j])
+            mshr_loc_twice = 1'b1;
+        end
       end
     end
 
     for (int s = 0; s < 16; s++) begin
-      for (int t = s + 1; t < 16; t++) begin
-        if (trk_line_lock[s] && trk_line_lock[t] && trk_tag[s] == trk_tag[t]) trk_line_twice = 1'b1;
-        if (trk_loc_held[s] && trk_loc_held[t] && trk_loc_bank[s] == trk_loc_bank[t] &&
-            trk_loc_row[s] == trk_loc_row[t])
-          trk_loc_twice = 1'b1;
+      if (trk_line_lock[s] || trk_loc_held[s]) begin
+        for (int t = s + 1; t < 16; t++) begin
+          if (trk_line_lock[s] && trk_line_lock[t] && trk_tag[s] == trk_tag[t])
+            trk_line_twice = 1'b1;
+          if (trk_loc_held[s] && trk_loc_held[t] && trk_loc_bank[s] == trk_loc_bank[t] &&
+              trk_loc_row[s] == trk_loc_row[t])
+            trk_loc_twice = 1'b1;
+        end
       end
     end
 
     for (int m = 0; m < MSHRS; m++) begin
-      for (int t = 0; t < 16; t++) begin
-        if (mshr_valid[m] && trk_line_lock[t] && mshr_line[m] == trk_tag[t]) mshr_trk_line = 1'b1;
-        if (mshr_valid[m] && mshr_install[m] && trk_loc_held[t] && mshr_way[m] == trk_loc_bank[t] &&
-            mshr_row[m] == trk_loc_row[t])
-          mshr_trk_loc = 1'b1;
+      if (mshr_valid[m]) begin
+        for (int t = 0; t < 16; t++) begin
+          if (mshr_valid[m] && trk_line_lock[t] && mshr_line[m] == trk_tag[t]) mshr_trk_line = 1'b1;
+          if (mshr_valid[m] && mshr_install[m] && trk_loc_held[t] && mshr_way[m] == trk_loc_bank[t] &&
+              mshr_row[m] == trk_loc_row[t])
+            mshr_trk_loc = 1'b1;
+        end
       end
     end
   end
@@ -113,13 +121,15 @@ module bslc_sctl_excl_chk #(
     wbt_line_twice = 1'b0;
     mshr_wbt_line  = 1'b0;
     for (int w = 0; w < WBTS; w++) begin
-      for (int v = w + 1; v < WBTS; v++) begin
-        if (wbt_valid[w] && wbt_valid[v] && wbt_tag[32*w+:32] == wbt_tag[32*v+:32])
-          wbt_line_twice = 1'b1;
-      end
-      for (int m = 0; m < MSHRS; m++) begin
-        if (wbt_valid[w] && mshr_valid[m] && !mshr_failed_q[m] && wbt_tag[32*w+:32] == mshr_line[m])
-          mshr_wbt_line = 1'b1;
+      if (wbt_valid[w]) begin
+        for (int v = w + 1; v < WBTS; v++) begin
+          if (wbt_valid[w] && wbt_valid[v] && wbt_tag[32*w+:32] == wbt_tag[32*v+:32])
+            wbt_line_twice = 1'b1;
+        end
+        for (int m = 0; m < MSHRS; m++) begin
+          if (wbt_valid[w] && mshr_valid[m] && !mshr_failed_q[m] && wbt_tag[32*w+:32] == mshr_line[m])
+            mshr_wbt_line = 1'b1;
+        end
       end
     end
   end

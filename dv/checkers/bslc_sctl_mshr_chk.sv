@@ -25,13 +25,15 @@ module bslc_sctl_mshr_chk #(
     dup_loc  = 1'b0;
     dup_dent = 1'b0;
     for (int i = 0; i < MSHRS; i++) begin
-      for (int j = i + 1; j < MSHRS; j++) begin
-        if (valid[i] && valid[j] && line[i] == line[j]) dup_line = 1'b1;
-        if (valid[i] && valid[j] && install[i] && install[j] && way[i] == way[j] &&
-            row[i] == row[j] && skew[i] == skew[j])
-          dup_loc = 1'b1;
-        if (dent_lock[i] && dent_lock[j] && dent[DENT_W*i+:DENT_W] == dent[DENT_W*j+:DENT_W])
-          dup_dent = 1'b1;
+      if (valid[i] || dent_lock[i]) begin
+        for (int j = i + 1; j < MSHRS; j++) begin
+          if (valid[i] && valid[j] && line[i] == line[j]) dup_line = 1'b1;
+          if (valid[i] && valid[j] && install[i] && install[j] && way[i] == way[j] &&
+              row[i] == row[j] && skew[i] == skew[j])
+            dup_loc = 1'b1;
+          if (dent_lock[i] && dent_lock[j] && dent[DENT_W*i+:DENT_W] == dent[DENT_W*j+:DENT_W])
+            dup_dent = 1'b1;
+        end
       end
     end
   end

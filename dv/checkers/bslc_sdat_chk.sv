@@ -177,9 +177,9 @@ module bslc_sdat_chk #(
   always_comb begin
     trk_dup = 1'b0;
     for (int i = 0; i < WBTS; i++)
-    for (int j = i + 1; j < WBTS; j++)
-    if (sdat_wbt_valid[i] && sdat_wbt_valid[j] && sdat_wbt_tag[32*i+:32] == sdat_wbt_tag[32*j+:32])
-      trk_dup = 1'b1;
+    if (sdat_wbt_valid[i])
+      for (int j = i + 1; j < WBTS; j++)
+      if (sdat_wbt_valid[j] && sdat_wbt_tag[32*i+:32] == sdat_wbt_tag[32*j+:32]) trk_dup = 1'b1;
   end
 
   a_trk_unique :

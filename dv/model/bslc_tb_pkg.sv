@@ -386,19 +386,24 @@ package bslc_tb_pkg;
     bit ok;
     seen = "";
     last_cands.delete();
+    // the allowed values are written out for a failure only, because every
+    // byte of every beat comes through here
     if (!hist.exists(a)) begin
-      seen = $sformatf("%02x", base_byte(a));
-      return v == base_byte(a);
+      ok = v == base_byte(a);
+      if (!ok) seen = $sformatf("%02x", base_byte(a));
+      return ok;
     end
     prune(a);
     ok = 0;
     for (int i = 0; i < hist[a].size(); i++) begin
       if (hist[a][i].t_start > tr) continue;
       if (superseded(a, i, ta)) continue;
-      seen = {seen, $sformatf("%02x/%0d ", hist[a][i].val, hist[a][i].serial)};
       last_cands.push_back(hist[a][i]);
       if (hist[a][i].val == v) ok = 1;
     end
+    if (!ok)
+      foreach (last_cands[i])
+        seen = {seen, $sformatf("%02x/%0d ", last_cands[i].val, last_cands[i].serial)};
     return ok;
   endfunction
 
