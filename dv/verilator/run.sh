@@ -137,7 +137,10 @@ model_count=$(wc -l <<<"$models")
 # Lint and style warnings are left to the lint target, which runs -Wall on the
 # RTL alone. Without Verilator's own optimizations (-O0) circular
 # combinational signals stay whole and each gives a warning.
-flags=(--binary --timing --assert -Wno-lint -Wno-style -Wno-UNOPTFLAT --x-initial unique)
+# Verilator writes the C++ and ends before make compiles it, because with
+# --binary it keeps the 2 to 3 GB of a top-level design while the compiler
+# runs, and two such builds beside other jobs ran the machine out of memory.
+flags=(--main --exe --timing --assert -Wno-lint -Wno-style -Wno-UNOPTFLAT --x-initial unique)
 if [ "$coverage" = 1 ]; then
   flags+=(--coverage-line --coverage-user "${VERILATOR_COVERAGE_CONFIG:-dv/coverage/coverage.vlt}")
 fi
@@ -146,8 +149,9 @@ read -r -a extra <<<"${VERILATOR_FLAGS:-}"
 flags+=("${extra[@]}")
 # The generated C++ of the full top holds a few very large functions, which
 # take most of the build at the compiler's default level.
+make_opts=()
 if [ -n "$opt" ]; then
-  flags+=(-MAKEFLAGS "OPT_FAST=$opt" -MAKEFLAGS "OPT_SLOW=$opt" -MAKEFLAGS "OPT_GLOBAL=$opt")
+  make_opts=("OPT_FAST=$opt" "OPT_SLOW=$opt" "OPT_GLOBAL=$opt")
 fi
 
 # Up to VERILATOR_BUILD_SLOTS models build at once, each with VERILATOR_JOBS
@@ -188,8 +192,11 @@ build_one() {
   [ -n "$recorded" ] && build_jobs=$recorded
   local begin=$SECONDS
   mkdir -p "$dir"
-  /usr/bin/time -v -o "$stem.usage" "$verilator" "${flags[@]}" --top-module "$top" \
-    -f "$file_list" -Mdir "$dir" -o vtb -j "$build_jobs" > "$stem.log" 2>&1
+  # the peak is that of the largest process, Verilator or one compile
+  MAKE_OPTS="${make_opts[*]}" /usr/bin/time -v -o "$stem.usage" bash -c '
+    "$1" "${@:6}" --top-module "$2" -f "$3" -Mdir "$4" -o vtb -j "$5" &&
+      make -C "$4" -f "V$2.mk" -j "$5" ${MAKE_OPTS:-}' _ \
+    "$verilator" "$top" "$file_list" "$dir" "$build_jobs" "${flags[@]}" > "$stem.log" 2>&1
   local rc=$?
   echo "$rc $((SECONDS - begin)) $(awk '/Maximum resident/ { print $NF }' "$stem.usage")" \
     > "$stem.time.part"
