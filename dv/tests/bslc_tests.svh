@@ -1769,6 +1769,10 @@ endtask
 `define BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_MNT
 `endif
+`ifdef BSLC_TB_GROUP_WEIGHTS
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_WEIGHTS
+`endif
 `ifdef BSLC_TB_GROUP_RETRY
 `define BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_RETRY
@@ -1797,6 +1801,7 @@ endtask
 `define BSLC_TB_RUN_REGS
 `define BSLC_TB_RUN_DEC
 `define BSLC_TB_RUN_MNT
+`define BSLC_TB_RUN_WEIGHTS
 `define BSLC_TB_RUN_RETRY
 `define BSLC_TB_RUN_ERR
 `define BSLC_TB_RUN_REACH
@@ -1859,6 +1864,9 @@ task automatic run_test(string name);
 `endif
 `ifdef BSLC_TB_RUN_MNT
   if (!found) run_test_mnt(name, found);
+`endif
+`ifdef BSLC_TB_RUN_WEIGHTS
+  if (!found) run_test_weights(name, found);
 `endif
 `ifdef BSLC_TB_RUN_RETRY
   if (!found) run_test_retry(name, found);

@@ -1209,9 +1209,19 @@ task automatic run_test_mnt(string name, output bit found);
     "mnt_busy": t_mnt_busy();
     "mnt_progress": t_mnt_progress();
     "caps": t_caps();
-    "weights": t_weights();
     "irq_epoch": t_irq_epoch();
     "mnt_clean_miss": t_mnt_clean_miss();
+    default: found = 0;
+  endcase
+endtask
+
+// The crossbar weights test has a group of its own, because its Verilator
+// runs are long, and a model of the whole maintenance group ran the shared
+// machine out of memory while it compiled.
+task automatic run_test_weights(string name, output bit found);
+  found = 1;
+  case (name)
+    "weights": t_weights();
     default: found = 0;
   endcase
 endtask
