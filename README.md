@@ -209,7 +209,7 @@ Verification beyond the tests (the mutants run in CI, the others outside it):
 |---|---|---|---|
 | Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met in the clean-clone CI run of bbe4104: 30 of 30 caught, none waived or proved | `make mutants` |
 | Formal proofs at small sizes | every proof passes, bounded proofs at a depth whose cover run reaches every guarded state | met within bounded windows, on the RTL of b7b17c4 and the proof files of 23fd3c9: `make formal` passed all 13 runs in 53 min 31 s of wall time (107 CPU minutes) with three jobs. Skewed build: 25 cycles from reset (two MSHRs on one row reached at step 23), 20 cycles from reset with maintenance running (a maintenance step on a locked line at step 17), and 20 cycles from a state that three staged runs reach two cycles before the first row capture commits (a capture taking a tracker, a swap-entry write and a destination pass at steps 2, 9 and 11). Decoupled build: 20 cycles from reset, and 24 cycles from each of two states of a directed walk that wraps the data-entry pointer and starts a rekey (a held draw, an evict pass, two MSHRs on one row, a capture taking trackers, a dropped capture, a destination pass and a write in place on a line in motion). No proof is unbounded except the commit-order queue (k-induction), and nothing is proved between the windows (`formal:depth`, `formal:decoupled-reach`). Both planted lock faults are caught by the skewed proof (steps 24 and 23) and by `rnd`, and the planted writeback-tracker lock fault is caught by neither (`formal:wbt-fault`) | `make formal` |
-| Line and branch coverage of the RTL | 90% of lines and of branches in each build | not met, because 66 of the 214 lines of the list did not run (19 port, common and IDF unit lines, 14 slice-control and slice unit lines, the 23 `tb_sdat` lines and 10 top-level lines). On the RTL of b7b17c4 the lines that ran give 98.79% lines and 98.20% branches in the skewed build and 98.85% and 97.17% in the decoupled build (99.03% and 98.72% merged, every folder above 90%). 85 of the 86 cover points were reached in the simulator runs of the list, and the last is a listed known issue (`check:coverage`, `dv/coverage/README.rst`) | `make coverage`, `make coverage-report` |
+| Line and branch coverage of the RTL | 90% of lines and of branches in each build | not met, and partial: on the RTL tree of afb742b the passes of `make coverage` had results for 56 of the 214 lines of the list when read (the 32 core-group lines of both builds and 24 unit lines). They give 92.89% lines and 91.93% branches in the skewed build and 91.69% lines and 88.76% branches in the decoupled build (90.78% and 89.23% merged, `rtl/slice/ctrl` below 90%). The other lines had not run, some because their models were killed for lack of memory (`check:coverage`, `dv/coverage/README.rst`, Figures) | `make coverage`, `make coverage-report` |
 
 ## Known issues
 
