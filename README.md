@@ -209,7 +209,7 @@ Verification beyond the tests (the mutants run in CI, the others outside it):
 |---|---|---|---|
 | Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met in the clean-clone CI run of bbe4104: 30 of 30 caught, none waived or proved | `make mutants` |
 | Formal proofs at small sizes | every proof passes, bounded proofs at a depth whose cover run reaches every guarded state | met within bounded windows, on the RTL of b7b17c4 and the proof files of 23fd3c9: `make formal` passed all 13 runs in 53 min 31 s of wall time (107 CPU minutes) with three jobs. Skewed build: 25 cycles from reset (two MSHRs on one row reached at step 23), 20 cycles from reset with maintenance running (a maintenance step on a locked line at step 17), and 20 cycles from a state that three staged runs reach two cycles before the first row capture commits (a capture taking a tracker, a swap-entry write and a destination pass at steps 2, 9 and 11). Decoupled build: 20 cycles from reset, and 24 cycles from each of two states of a directed walk that wraps the data-entry pointer and starts a rekey (a held draw, an evict pass, two MSHRs on one row, a capture taking trackers, a dropped capture, a destination pass and a write in place on a line in motion). No proof is unbounded except the commit-order queue (k-induction), and nothing is proved between the windows (`formal:depth`, `formal:decoupled-reach`). Both planted lock faults are caught by the skewed proof (steps 24 and 23) and by `rnd`, and the planted writeback-tracker lock fault is caught by neither (`formal:wbt-fault`) | `make formal` |
-| Line and branch coverage of the RTL | 90% of lines and of branches in each build | not met, and partial: on the RTL tree of afb742b the passes of `make coverage` had results for 56 of the 214 lines of the list when read (the 32 core-group lines of both builds and 24 unit lines). They give 92.89% lines and 91.93% branches in the skewed build and 91.69% lines and 88.76% branches in the decoupled build (90.78% and 89.23% merged, `rtl/slice/ctrl` below 90%). The other lines had not run, some because their models were killed for lack of memory (`check:coverage`, `dv/coverage/README.rst`, Figures) | `make coverage`, `make coverage-report` |
+| Line and branch coverage of the RTL | 90% of lines and of branches in each build | not met, and partial: on the RTL tree of afb742b the passes of `make coverage` had results for 58 of the 214 lines of the list when read (the 32 core-group lines of both builds and 26 unit lines, 56 passing). They give 92.89% lines and 91.93% branches in the skewed build and 91.69% lines and 88.90% branches in the decoupled build (90.78% and 89.23% merged, `rtl/slice/ctrl` below 90%). The other lines had not run, some because their models were killed for lack of memory (`check:coverage`, `dv/coverage/README.rst`, Figures) | `make coverage`, `make coverage-report` |
 
 ## Known issues
 
