@@ -84,10 +84,28 @@ module tb_sctl_reloc_harness #(
   logic [        5:0] sdat_mshr_done_idx = '0;
   logic [        1:0] sdat_mshr_done_resp = '0;
   logic               sdat_wbt_credit = 1'b0;
-  logic [   WBTS-1:0] sdat_wbt_valid = '0;
-  logic [WBTS*32-1:0] sdat_wbt_tag = '0;
+  wire  [   WBTS-1:0] sdat_wbt_valid;
+  wire  [WBTS*32-1:0] sdat_wbt_tag;
   logic               sdat_reloc_done = 1'b0;
   logic [        3:0] sdat_reloc_done_idx = '0;
+
+  // WRITEBACK TRACKERS
+  // The data-side model, the retry-full test and its gate lines each hold
+  // trackers of their own, and each set is written by one process only,
+  // because a variable written from an initial block and a clocked one
+  // stops the Verilator build (MULTIDRIVEN).
+  logic [   WBTS-1:0] model_wbt_valid = '0;
+  logic [WBTS*32-1:0] model_wbt_tag = '0;
+  logic [   WBTS-1:0] park_wbt_valid = '0;
+  logic [   WBTS-1:0] gate_wbt_valid = '0;
+  logic [WBTS*32-1:0] park_wbt_tag = '0;
+  wire  [   WBTS-1:0] bench_wbt_valid = park_wbt_valid | gate_wbt_valid;
+
+  assign sdat_wbt_valid = model_wbt_valid | bench_wbt_valid;
+  for (genvar t = 0; t < WBTS; t++) begin : g_wbt_tag
+    assign sdat_wbt_tag[32*t+:32] = bench_wbt_valid[t] ? park_wbt_tag[32*t+:32] :
+        model_wbt_tag[32*t+:32];
+  end
   logic               ev_hit_valid;
   logic [        3:0] ev_hit_part;
   logic               ev_miss_valid;
@@ -504,8 +522,8 @@ module tb_sctl_reloc_harness #(
           for (int i = WBTS - 1; i >= 0; i--) if (!sdat_wbt_valid[i]) t = i;
           if (t < 0) fail("no writeback tracker free at commit");
           else begin
-            sdat_wbt_valid[t] <= 1'b1;
-            sdat_wbt_tag[32*t+:32] <= d.tag;
+            model_wbt_valid[t] <= 1'b1;
+            model_wbt_tag[32*t+:32] <= d.tag;
             wbt_issued[t] = 1'b0;
             wbt_waiting.push_back(t);
           end
@@ -631,8 +649,8 @@ module tb_sctl_reloc_harness #(
 
       // Writeback tracker frees at B.
       for (int t = 0; t < WBTS; t++) begin
-        if (sdat_wbt_valid[t] && wbt_issued[t] && wbt_free_at[t] <= cycle) begin
-          sdat_wbt_valid[t] <= 1'b0;
+        if (model_wbt_valid[t] && wbt_issued[t] && wbt_free_at[t] <= cycle) begin
+          model_wbt_valid[t] <= 1'b0;
           wbt_issued[t] = 1'b0;
           sdat_wbt_credit <= 1'b1;
           break;
@@ -854,9 +872,12 @@ module tb_sctl_reloc_harness #(
     if (rst_n && gate_on) begin
       full_cycles = (int'(dut.u_core.retry_count) == RETRY_DEPTH) ? full_cycles + 1 : 0;
       for (int g = 0; g < GATES; g++) begin
-        if (!line_busy.exists(gate_tag[g])) sdat_wbt_valid[WBTS-1-PARKED-g] <= 1'b1;
-        else if (full_cycles > 8) sdat_wbt_valid[WBTS-1-PARKED-g] <= 1'b0;
+        if (!line_busy.exists(gate_tag[g]) && !model_wbt_valid[WBTS-1-PARKED-g])
+          gate_wbt_valid[WBTS-1-PARKED-g] <= 1'b1;
+        else if (full_cycles > 8) gate_wbt_valid[WBTS-1-PARKED-g] <= 1'b0;
       end
+    end else begin
+      gate_wbt_valid <= '0;
     end
   end
 
@@ -879,8 +900,8 @@ module tb_sctl_reloc_harness #(
     int start;
     for (int i = 0; i < PARKED; i++) begin
       parked.push_back(32'h3000_0000 | 32'(i));
-      sdat_wbt_valid[WBTS-1-i] <= 1'b1;
-      sdat_wbt_tag[32*(WBTS-1-i)+:32] <= parked[i];
+      park_wbt_valid[WBTS-1-i] <= 1'b1;
+      park_wbt_tag[32*(WBTS-1-i)+:32] <= parked[i];
     end
     @(posedge clk);
 
@@ -899,7 +920,7 @@ module tb_sctl_reloc_harness #(
     pool = saved_pool[0:7];
     for (int g = 0; g < GATES; g++) begin
       gate_tag[g] = 32'h3100_0000 | 32'(g);
-      sdat_wbt_tag[32*(WBTS-1-PARKED-g)+:32] <= gate_tag[g];
+      park_wbt_tag[32*(WBTS-1-PARKED-g)+:32] <= gate_tag[g];
       repeat (3) pool.push_back(gate_tag[g]);
     end
     gate_on = 1'b1;
@@ -911,7 +932,7 @@ module tb_sctl_reloc_harness #(
     // free the parked lines and let the transition finish
     traffic_on = 1'b0;
     gate_on = 1'b0;
-    for (int i = 0; i < PARKED + GATES; i++) sdat_wbt_valid[WBTS-1-i] <= 1'b0;
+    park_wbt_valid <= '0;
     while (transitions == 0) run_for(100);
     pool = saved_pool;
     wait_quiet();
