@@ -498,6 +498,7 @@ endtask
 // the Verilator build of the testbench.
 longint unsigned dec_captured [SLICES][int];   // cycle at which the pointer left a row
 bit dec_touched [la_t];
+bit dec_le5_stop;  // module variable, since Verilator copies an automatic one into a fork
 
 task automatic t_dec_le4();
   la_t lines[$];
@@ -630,7 +631,6 @@ task automatic t_dec_le5();
   la_t lines[$];
   la_t hot[$];
   bit [31:0] v;
-  bit stop;
   int start;
   int survivors;
   dec_only("dec_le5");
@@ -638,9 +638,9 @@ task automatic t_dec_le5();
   for (int m = 0; m < SLICES; m++) dec_fill(m, DATA_DEPTH + DATA_DEPTH / 16, 0, lines);
   for (int i = 0; i < 256; i++) hot.push_back(lines[$urandom_range(lines.size() - 1)]);
   foreach (hot[i]) dec_touched[hot[i]] = 1;
-  stop = 0;
+  dec_le5_stop = 0;
   fork
-    while (!stop) begin
+    while (!dec_le5_stop) begin
       la_t la;
       if ($urandom_range(1)) la = hot[$urandom_range(hot.size() - 1)];
       else begin
@@ -658,7 +658,7 @@ task automatic t_dec_le5();
     apb_rd(REG_MNT_STATUS, v);
     if (int'(cycle) - start > 400000) break;
   end while (!v[MNT_DONE_BIT] && !v[MNT_REJECTED_BIT]);
-  stop = 1;
+  dec_le5_stop = 1;
   wait_idle();
   if (v[MNT_REJECTED_BIT]) fail($sformatf("whole-cache invalidate refused, MNT_STATUS %08x", v));
   else if (!v[MNT_DONE_BIT]) fail($sformatf("whole-cache invalidate not done, MNT_STATUS %08x", v));

@@ -51,6 +51,7 @@ tag_word_t err_stuck_first_word;  // word the block meant at that read
 bit [31:0] err_stuck_lost [$];    // dirty tags invalidated as uncorrectable
 event err_stuck_restore_ev;
 int err_stuck_restore_slice = -1;
+bit err_stuck_clearing;           // the LOSS poll of a two-bit fault runs
 
 function automatic void err_stuck_read();
   int off;
@@ -207,7 +208,6 @@ task automatic err_stuck(string name, int bits, bit value);
   bit [31:0] loss;
   bit [31:0] loss_seen;
   bit [31:0] irqs;
-  bit clearing;
   s = ERR_SLICE;
   b = BUILD == 1 ? 0 : 5;
   r = $urandom_range(ROWS - 1);
@@ -239,11 +239,13 @@ task automatic err_stuck(string name, int bits, bit value);
   // Two stuck bits at 0 agree with an invalid entry, so after an invalidation
   // the location is freed, and under the lost-data flag only full-line writes
   // fill it again. The flag is cleared now and then, so that misses keep
-  // installing lines there.
+  // installing lines there. The poll runs on a module variable, because a
+  // forked process in Verilator gets a copy of an automatic variable that it
+  // only reads, and the poll would then never stop.
   loss_seen = 0;
-  clearing = bits == 2;
+  err_stuck_clearing = bits == 2;
   fork
-    while (clearing) begin
+    while (err_stuck_clearing) begin
       bit [31:0] v;
       wait_cycles(200);
       apb_rd(REG_LOSS, v);
@@ -253,7 +255,7 @@ task automatic err_stuck(string name, int bits, bit value);
   join_none
   rnd_traffic(pool, ops);
   wait_idle();
-  clearing = 0;
+  err_stuck_clearing = 0;
   wait_cycles(260);
   set_backpressure(100);
   err_read_log(e, loss, irqs);
