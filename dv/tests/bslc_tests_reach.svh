@@ -234,6 +234,20 @@ endtask
 localparam int REACH_HELD_WAIT = 300;    // cycles a request is watched while every candidate is held
 localparam int REACH_HELD_LIMIT = 2000;  // cycles it may take once a fill is let go
 
+// Rows of the candidates of l outside bank 0 once the pointer has passed row 0.
+// No line y keeps apart from l when one of them is row 0 or 1, and with 15
+// banks that happens for about one line in five.
+function automatic bit reach_l_rows(la_t l, bit [127:0] key, ref int lrow [int]);
+  bit ok;
+  ok = 1;
+  for (int b = 1; b < loop_banks; b++) begin
+    lrow[b] = idf_row(slot_key[cur_slot], tag_of(l), b, ROWS);
+    if (lrow[b] == 0) lrow[b] = idf_row(key, tag_of(l), b, ROWS);
+    if (lrow[b] <= 1) ok = 0;
+  end
+  return ok;
+endfunction
+
 // steer a fresh miss of the slice into bank b, row row of a full slice, its fill held
 task automatic reach_steer(int slice, int b, int row, bit avoid [int], tag_word_t empty,
                            output la_t la, output bit ok);
@@ -298,9 +312,31 @@ task automatic t_reach_all_held();
 
   // y and l, their candidates apart and out of rows 0 and 1
   l = la_of(slice, tag_img[slice][0][0][31:0]);
-  for (int b = 1; b < loop_banks; b++) begin
-    lrow[b] = idf_row(slot_key[cur_slot], tag_of(l), b, ROWS);
-    if (lrow[b] == 0) lrow[b] = idf_row(key, tag_of(l), b, ROWS);
+  if (!reach_l_rows(l, key, lrow)) begin
+    // The line at bank 0 row 0 has a candidate in row 0 or 1, so another line
+    // whose candidates are clear of both is read into that location, the only
+    // free one of the full slice.
+    int sx;
+    $display("reach_all_held: l %09x has a candidate in row 0 or 1, placing another line", l);
+    ok = 0;
+    for (int i = 0; i < 100000 && !ok; i++) begin
+      l = rand_la(slice);
+      w = find_line(l);
+      ok = !w.found && idf_row(slot_key[cur_slot], tag_of(l), 0, ROWS) == 0 &&
+          reach_l_rows(l, key, lrow);
+    end
+    if (!ok) fail("no line found for l");
+    if (!tag_img[slice][0][0][38] || tag_img[slice][0][0][37])
+      fail("bank 0 row 0 does not hold a clean line");
+    write_tag(slice, 0, 0, empty);
+    sx = rd(3, 8'h05, pa_of(l), 1);
+    wait_txn(sx);
+    expect_resp(sx, OKAY);
+    wait_idle();
+    snapshot();
+    w = find_line(l);
+    if (!w.found || w.bank != 0 || w.row != 0)
+      fail($sformatf("l %09x at bank %0d row %0d, aimed at bank 0 row 0", l, w.bank, w.row));
   end
   ok = 0;
   for (int i = 0; i < 100000 && !ok; i++) begin
