@@ -17,14 +17,20 @@ LINT_WAIVERS = rtl/lint/waivers.vlt
 BUILD_PARAM_skewed    = 0
 BUILD_PARAM_decoupled = 1
 
-.PHONY: all lint lint-mismatch test elab perf regress verilator idf-vectors idf-check regmap regmap-check clean synth \
+.PHONY: all lint lint-mismatch bind-check test elab perf regress verilator idf-vectors idf-check regmap regmap-check clean synth \
   synth-slice synth-decoupled synth-slice-decoupled pnr pnr-decoupled equiv equiv-synth equiv-route formal \
   coverage coverage-report coverage-annotate
 
 all: lint test elab
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS)) lint-mismatch
+lint: $(addprefix lint-,$(BUILDS)) lint-mismatch bind-check
+
+# Every checker and cover bind of dv/checkers, elaborated with each file list
+# and top of the test lists that reads it
+bind-check:
+	SLANG=$(SLANG) BIND_CHECK_OUT=$(BUILD_DIR)/bind_check \
+	  BIND_CHECK_LISTS='$(TEST_LIST) $(REGRESS_LIST) $(PERF_LIST)' scripts/check_binds.sh
 
 # Each file list read with the other build's BUILD must stop at the build check.
 MISMATCH_LOG = $(BUILD_DIR)/lint/mismatch

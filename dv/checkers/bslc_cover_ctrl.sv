@@ -68,7 +68,8 @@ module bslc_cover_decide #(
 
   localparam string COVER_UNIT = "decide";
 
-  // The decision makes an error read only for a poisoned line or lost data.
+  // The decision makes an error read only for a poisoned line or lost data,
+  // and the bind passes it only when the decision commits.
   wire answered = lk_valid_s7 && err_answer;
 
   // A line in motion never has a writeback of its own, so the line of the

@@ -79,7 +79,7 @@ bind bslc_sctl_dec_decide bslc_cover_decide u_cover_decide (
     .lk_tag         (lk_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W]),
     .lk_write       (lk_write),
     .lk_wfull       (lk_wfull),
-    .err_answer     (u_chain.lk_q2_valid &&
+    .err_answer     (!lk_act_retry && !lk_act_squash && u_chain.lk_q2_valid &&
                      u_chain.lk_q2[SCTL_Q_KIND_LSB+:SCTL_Q_KIND_W] == SCTL_DOP_RD_ERR),
     .lk_poisoned    (lk_poisoned),
     .loss           (loss),

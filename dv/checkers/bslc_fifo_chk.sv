@@ -60,6 +60,8 @@ module bslc_fifo_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_fifo bslc_fifo_chk #(
     .DEPTH(DEPTH)
 ) u_fifo_chk (
@@ -71,3 +73,5 @@ bind bslc_fifo bslc_fifo_chk #(
     .full (full),
     .count(count)
 );
+
+`default_nettype wire

@@ -126,4 +126,8 @@ module bslc_keyctl_chk (
 
 endmodule
 
+`default_nettype none
+
 bind bslc_keyctl bslc_keyctl_chk u_keyctl_chk (.*);
+
+`default_nettype wire

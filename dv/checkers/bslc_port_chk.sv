@@ -499,6 +499,8 @@ module bslc_port_chk (
 
 endmodule
 
+`default_nettype none
+
 bind bslc_port bslc_port_chk u_port_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -603,3 +605,5 @@ bind bslc_port bslc_port_chk u_port_chk (
     .rd_pt_prev(u_rd_ctl.tbl_pt_prev_q),
     .rd_tbl_valid(u_rd_ctl.tbl_valid_q)
 );
+
+`default_nettype wire

@@ -89,6 +89,8 @@ module bslc_regs_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_regs bslc_regs_chk #(
     .IRQ_W(IRQ_W),
     .NS   (NS)
@@ -109,3 +111,5 @@ bind bslc_regs bslc_regs_chk #(
     .regs_ecc_loc      (regs_ecc_loc),
     .regs_ecc_line     (regs_ecc_line)
 );
+
+`default_nettype wire

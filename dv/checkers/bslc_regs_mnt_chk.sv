@@ -43,6 +43,8 @@ module bslc_regs_mnt_chk (
 
 endmodule
 
+`default_nettype none
+
 bind bslc_regs_mnt bslc_regs_mnt_chk u_regs_mnt_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -56,3 +58,5 @@ bind bslc_regs_mnt bslc_regs_mnt_chk u_regs_mnt_chk (
     .sl_mnt_done(sl_mnt_done),
     .finish     (seq_finish)
 );
+
+`default_nettype wire

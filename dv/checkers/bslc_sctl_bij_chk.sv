@@ -130,6 +130,8 @@ module bslc_sctl_bij_chk #(
 
 endmodule
 
+`default_nettype none
+
 // The tags are passed as one array per bank. A concatenation into a single
 // array of all locations makes version 5.052 of Verilator stop with an
 // internal error once it holds more than 256 words.
@@ -212,3 +214,5 @@ bind bslc_sctl_dec bslc_sctl_resid_chk #(
         g_bank[23].u_tag_ram.mem
     })
 );
+
+`default_nettype wire

@@ -508,6 +508,8 @@ module bslc_sctl_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sctl bslc_sctl_chk #(
     .ROW_W      (ROW_W),
     .MSHRS      (MSHRS),
@@ -598,3 +600,5 @@ bind bslc_sctl bslc_sctl_chk #(
     .cap_retry_s8      (sctl_cap_retry_s8),
     .op_we_s8          (u_decide.dc_op_we_q & {16{!u_decide.dc_replay_q}})
 );
+
+`default_nettype wire

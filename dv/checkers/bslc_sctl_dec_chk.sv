@@ -218,6 +218,8 @@ module bslc_sctl_dec_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sctl_dec bslc_sctl_dec_chk #(
     .ROW_W   (ROW_W),
     .DENT_W  (DENT_W),
@@ -254,3 +256,5 @@ bind bslc_sctl_dec bslc_sctl_dec_chk #(
     .trans_active    (u_core.sctl_trans_q),
     .reloc_ptr       (reloc_ptr)
 );
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind bslc_sctl_dec bslc_sctl_env_chk #(
     .MSHRS(MSHRS)
 ) u_env_chk (
@@ -12,3 +14,5 @@ bind bslc_sctl_dec bslc_sctl_env_chk #(
     .sdat_mshr_done    (sdat_mshr_done),
     .sdat_mshr_done_idx(sdat_mshr_done_idx)
 );
+
+`default_nettype wire

@@ -161,6 +161,8 @@ module bslc_sctl_dec_excl_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sctl_dec bslc_sctl_dec_excl_chk #(
     .MSHRS   (MSHRS),
     .WBTS    (WBTS),
@@ -188,3 +190,5 @@ bind bslc_sctl_dec bslc_sctl_dec_excl_chk #(
     .wbt_valid     (sdat_wbt_valid),
     .wbt_tag       (sdat_wbt_tag)
 );
+
+`default_nettype wire

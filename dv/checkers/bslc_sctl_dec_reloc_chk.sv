@@ -107,6 +107,8 @@ module bslc_sctl_dec_reloc_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sctl_dec_reloc bslc_sctl_dec_reloc_chk #(
     .ROWS  (ROWS),
     .DENT_W(DENT_W)
@@ -133,3 +135,5 @@ bind bslc_sctl_dec_reloc bslc_sctl_dec_reloc_chk #(
     .reloc_ptr       (reloc_ptr_q),
     .kc_trans_active (kc_trans_active)
 );
+
+`default_nettype wire

@@ -43,6 +43,8 @@ module bslc_sctl_dlock_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sctl_dlock bslc_sctl_dlock_chk #(
     .DENT_W  (DENT_W),
     .MSHRS   (MSHRS),
@@ -60,3 +62,5 @@ bind bslc_sctl_dlock bslc_sctl_dlock_chk #(
     .hit_valid_s7  (lk_hit_valid_s7),
     .hit_dent_s7   (lk_hit_dent_s7)
 );
+
+`default_nettype wire

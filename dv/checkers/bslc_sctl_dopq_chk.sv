@@ -82,6 +82,8 @@ module bslc_sctl_dopq_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sctl_dopq bslc_sctl_dopq_chk #(
     .W    (SCTL_Q_W),
     .DEPTH(SCTL_Q_DEPTH)
@@ -96,3 +98,5 @@ bind bslc_sctl_dopq bslc_sctl_dopq_chk #(
     .out        (dopq_out),
     .count      (dopq_count)
 );
+
+`default_nettype wire

@@ -55,6 +55,8 @@ module bslc_sctl_draw_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sctl_draw bslc_sctl_draw_chk #(
     .DENT_W(DENT_W),
     .READY (READY),
@@ -73,3 +75,5 @@ bind bslc_sctl_draw bslc_sctl_draw_chk #(
     .cand_valid (cand_valid_q),
     .cand_seq   (cand_seq_q)
 );
+
+`default_nettype wire

@@ -186,6 +186,8 @@ module bslc_sctl_excl_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sctl bslc_sctl_excl_chk #(
     .MSHRS(MSHRS),
     .WBTS (WBTS),
@@ -244,3 +246,5 @@ bind bslc_sctl bslc_sctl_resid_chk #(
         g_bank[15].u_tag_ram.mem
     })
 );
+
+`default_nettype wire

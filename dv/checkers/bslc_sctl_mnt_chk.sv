@@ -83,6 +83,8 @@ module bslc_sctl_mnt_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sctl_mnt bslc_sctl_mnt_chk #(
     .QUEUE(SCTL_MNT_QUEUE),
     .LOCKS(SCTL_MNT_LOCKS)
@@ -108,3 +110,5 @@ bind bslc_sctl_mnt bslc_sctl_mnt_chk #(
     .reloc_paused   (reloc_paused),
     .done           (mnt_done_q)
 );
+
+`default_nettype wire

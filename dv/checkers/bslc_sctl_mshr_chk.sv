@@ -54,6 +54,8 @@ module bslc_sctl_mshr_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sctl_mshr bslc_sctl_mshr_chk #(
     .MSHRS (MSHRS),
     .ROW_W (ROW_W),
@@ -72,3 +74,5 @@ bind bslc_sctl_mshr bslc_sctl_mshr_chk #(
     .alloc_valid(mshr_alloc_valid),
     .alloc_idx  (mshr_alloc_idx)
 );
+
+`default_nettype wire

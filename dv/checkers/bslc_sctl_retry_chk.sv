@@ -67,6 +67,8 @@ module bslc_sctl_retry_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sctl_retry bslc_sctl_retry_chk #(
     .DEPTH(DEPTH)
 ) u_retry_chk (
@@ -80,3 +82,5 @@ bind bslc_sctl_retry bslc_sctl_retry_chk #(
     .head_valid_q  (head_valid_q),
     .head_slot_q   (head_slot_q)
 );
+
+`default_nettype wire

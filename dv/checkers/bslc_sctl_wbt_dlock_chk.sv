@@ -19,6 +19,8 @@ module bslc_sctl_wbt_dlock_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sctl_wbt bslc_sctl_wbt_dlock_chk #(
     .WBTS(WBTS)
 ) u_wbt_dlock_chk (
@@ -28,3 +30,5 @@ bind bslc_sctl_wbt bslc_sctl_wbt_dlock_chk #(
     .dlock_retire(wbt_dlock_issue),
     .dent_lock   (wbt_dent_lock)
 );
+
+`default_nettype wire

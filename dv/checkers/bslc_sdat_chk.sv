@@ -379,6 +379,8 @@ module bslc_sdat_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sdat bslc_sdat_chk #(
     .WBTS     (WBTS),
     .LOC_W    (LOC_W),
@@ -446,3 +448,5 @@ bind bslc_sdat bslc_sdat_chk #(
     .swap_wr_issue(dq_issue && u_issue.hd_swap_wr),
     .swap_wr_idx(dq_head[BSLC_DQ_TRK_LSB+:SWAP_W])
 );
+
+`default_nettype wire

@@ -400,4 +400,8 @@ module bslc_top_chk (
 
 endmodule
 
+`default_nettype none
+
 bind bslc_top bslc_top_chk u_top_chk (.*);
+
+`default_nettype wire

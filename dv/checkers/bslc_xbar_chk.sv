@@ -130,6 +130,8 @@ module bslc_xbar_chk (
 
 endmodule
 
+`default_nettype none
+
 bind bslc_xbar bslc_xbar_chk u_xbar_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -148,3 +150,5 @@ bind bslc_xbar bslc_xbar_chk u_xbar_chk (
     .sl_rsp_data   (sl_rsp_data),
     .sl_rsp_ready  (sl_rsp_ready)
 );
+
+`default_nettype wire

@@ -84,7 +84,8 @@ make mutants
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every shipped build, with the waivers in `rtl/lint/`, and a check that each file list read with the other build's `BUILD` fails |
+| `make lint` | Verilator `-Wall` and slang on every shipped build, with the waivers in `rtl/lint/`, a check that each file list read with the other build's `BUILD` fails, and `make bind-check` |
+| `make bind-check` | slang on every file list and top of the test lists that reads `dv/checkers`, which fails on an implicit net or a bind outside `` `default_nettype none``, so that every bound checker and cover point reads nets of its unit |
 | `make test` | every test in `dv/tests.list` (every unit test, and the top-level tests at 64 rows) in the simulator, a check that the committed IDF vectors and register include files match their generators, and a check of the C register header against the specification's register map |
 | `make elab` | a whole-design read by synthesis that refuses latches, combinational loops, and undriven or multiply driven nets |
 | `make perf` | the full-size performance measurements in `dv/perf.list` (outside CI) |
