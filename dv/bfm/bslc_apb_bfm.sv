@@ -18,6 +18,7 @@ module bslc_apb_bfm (
   int last_waits;              // access-phase cycles with PREADY low
   bit [31:0] last_prdata;
   bit last_pslverr;
+  bit busy = 1'b0;            // a transfer holds the bus
 
   initial begin
     psel    = 1'b0;
@@ -32,6 +33,10 @@ module bslc_apb_bfm (
   task automatic transfer_strb(input bit write, input bit [11:0] addr, input bit [31:0] data,
                                input bit [3:0] strb, output bit [31:0] rdata, output bit err);
     int waited;
+    // Callers in other processes wait for the bus, because a second transfer
+    // started on it would take over the first one's address and data.
+    while (busy) @(posedge clk);
+    busy = 1'b1;
     @(posedge clk);
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -59,6 +64,7 @@ module bslc_apb_bfm (
     last_pslverr = pslverr;
     psel    <= 1'b0;
     penable <= 1'b0;
+    busy = 1'b0;
   endtask
 
   task automatic transfer(input bit write, input bit [11:0] addr, input bit [31:0] data,
