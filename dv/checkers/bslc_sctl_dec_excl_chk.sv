@@ -170,6 +170,8 @@ module bslc_sctl_dec_excl_chk #(
 
 endmodule
 
+`default_nettype none
+
 bind bslc_sctl_dec bslc_sctl_dec_excl_chk #(
     .MSHRS   (MSHRS),
     .WBTS    (WBTS),
@@ -197,3 +199,5 @@ bind bslc_sctl_dec bslc_sctl_dec_excl_chk #(
     .wbt_valid     (sdat_wbt_valid),
     .wbt_tag       (sdat_wbt_tag)
 );
+
+`default_nettype wire
