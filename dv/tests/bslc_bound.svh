@@ -10,8 +10,9 @@ localparam int BOUND_PP = 16;
 localparam int BOUND_RETRY_DEPTH = 32;
 localparam int BOUND_CHECK_EVERY = 64;
 
-// failing tag locations of a slice that the T_F term allows for (A5)
-int bound_fail_locs = 4;
+// Extra passes after tag errors, 2 F Pp with the four failing locations of
+// A5. The stuck-cell tests set the term of the repeat limit instead.
+longint unsigned bound_tf = 2 * 4 * BOUND_PP;
 
 int bound_weight [16] = '{default: 1};   // PART_WEIGHT as last written, 0 counting as 1
 longint unsigned bound_stall_rd [PORTS];  // cycles not counted for reads, per port
@@ -65,7 +66,7 @@ function automatic longint unsigned bound_figure(int g, int n, int n_open, int w
   t_r = longint'(MSHRS + 33) * (BOUND_Q + 1) + longint'(l);
   t_w = longint'(WBTS + 17 + 288) * (BOUND_Q + 1) + longint'(l);
   t_l = (t_r > t_w ? t_r : t_w) + 64 + t_r;
-  t_f = 2 * longint'(bound_fail_locs) * BOUND_PP;
+  t_f = bound_tf;
   t_s = longint'(n) * (t_l + BOUND_PP + t_f);
   t_s_open = longint'(n_open) * (t_l + BOUND_PP + t_f);
   rounds = (16 + 3 * longint'(w) + 15) / 16;
