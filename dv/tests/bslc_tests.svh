@@ -1737,6 +1737,7 @@ endtask
 `include "bslc_tests_dec.svh"
 `include "bslc_tests_retry.svh"
 `include "bslc_tests_err.svh"
+`include "bslc_tests_stuck.svh"
 `include "bslc_tests_reach.svh"
 `include "bslc_tests_mntx.svh"
 `include "bslc_tests_dec2.svh"

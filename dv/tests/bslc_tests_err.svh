@@ -793,6 +793,8 @@ task automatic run_test_err(string name, output bit found);
     "err_stuck_tag1_s1": err_stuck(name, 1, 1);
     "err_stuck_tag2_s0": err_stuck(name, 2, 0);
     "err_stuck_tag2_s1": err_stuck(name, 2, 1);
+    "err_stuck_col": err_stuck_col(name);
+    "err_stuck_five": err_stuck_five(name);
     "err_merge_dirty": err_merge(name, 1);
     "err_merge_clean": err_merge(name, 0);
     "err_refetch_slverr": err_refetch(name, SLVERR);
