@@ -19,6 +19,7 @@ localparam int STK_CLEAR_EVERY = 200;    // cycles between the test's reads of L
 localparam int STK_COL_BIT = 4;          // tag bit 4 (line address bit 10) for the column
 
 int stk_slice = -1;
+bit stk_exact = 1;                       // the rules give every loss, count and retirement
 int stk_rows [TAG_BANKS][$];             // stuck rows of each bank
 tag_word_t stk_mask [int];               // by location, bank * ROWS + row
 tag_word_t stk_value [int];
@@ -69,6 +70,8 @@ typedef struct {
 stk_flag_t stk_flags [$];
 longint unsigned stk_clears [$];
 longint unsigned stk_last_read;
+longint unsigned stk_seen_from [$];      // the flag read set, and read clear before that
+longint unsigned stk_seen_at [$];
 int stk_loss_fails;
 
 event stk_restore_ev;
@@ -86,19 +89,23 @@ endfunction
 // A dirty line whose tag entry is invalidated keeps only memory's copy. The
 // model adds that copy as a write that starts and completes at the loss, so a
 // read accepted after it may return memory's data and never the lost bytes.
-function automatic void stk_stand_in(la_t la);
+//
+// Where the losses are not known, the copy is added from a cycle since which
+// the line may have been lost, as a write answered with an error, which hides
+// no older value. Later writes still hide it.
+function automatic void stk_stand_in(la_t la, bit maybe, longint unsigned from = 0);
   txn_t t;
   hent_t h;
   int serial;
   t = '{default: 0};
   t.port = -1;
   t.write = 1;
-  t.t_issue = cycle;
-  t.t_first = cycle;
-  t.t_addr = cycle;
+  t.t_issue = maybe ? from : cycle;
+  t.t_first = maybe ? from : cycle;
+  t.t_addr = maybe ? from : cycle;
   t.t_done = cycle;
   t.done = 1;
-  t.resp = OKAY;
+  t.resp = maybe ? SLVERR : OKAY;
   serial = next_serial++;
   txn[serial] = t;
   for (int k = 0; k < loop_line_bytes; k++) begin
@@ -107,7 +114,7 @@ function automatic void stk_stand_in(la_t la);
     hist_touch(a);
     h.serial = serial;
     h.val = mem_line(la)[8*k+:8];
-    h.t_start = cycle;
+    h.t_start = maybe ? from : cycle;
     hist[a].push_back(h);
   end
 endfunction
@@ -120,7 +127,7 @@ function automatic void stk_invalidate(stk_read_t r);
   if (r.word[TE_VALID_BIT] && r.word[TE_DIRTY_BIT]) begin
     f.dirty = 1;
     f.la = la_of(stk_slice, r.word[31:0]);
-    stk_stand_in(f.la);
+    if (stk_exact) stk_stand_in(f.la, 0);
   end
   stk_flags.push_back(f);
   stk_hit_lost[r.loc] = 1;
@@ -331,6 +338,34 @@ final
              stk_unrecorded == 0 ? -1 : stk_row(stk_unrecorded_loc), stk_past_limit,
              stk_max_repeats, stk_flags.size());
 
+// Retired locations of the tag repair table of the slice, from its
+// test-visible state. Where the rules give every retirement, the model must
+// agree with it.
+function automatic void stk_table_retired(ref int retired [$]);
+  bit model [int];
+  bit held [int];
+  retired.delete();
+`ifndef BSLC_TB_NETLIST
+  for (int e = 0; e < STK_TABLE; e++)
+    if (u_dut.g_slice[ERR_SLICE].u_slice.u_sctl.u_decide.u_repair.rep_state_q[2*e+:2] == 2'd2)
+      held[int'(u_dut.g_slice[ERR_SLICE].u_slice.u_sctl.u_decide.u_repair.rep_bank_q[5*e+:5]) * ROWS +
+            int'(u_dut.g_slice[ERR_SLICE].u_slice.u_sctl.u_decide.u_repair.rep_row_q[ROW_W*e+:ROW_W])] = 1;
+`endif
+  foreach (stk_retired[loc]) model[loc] = 1;
+  if (stk_exact && model != held) begin
+    string m;
+    string t;
+    m = "";
+    t = "";
+    foreach (model[loc]) m = {m, $sformatf(" %0d/%0d", stk_bank(loc), stk_row(loc))};
+    foreach (held[loc]) t = {t, $sformatf(" %0d/%0d", stk_bank(loc), stk_row(loc))};
+    fail($sformatf("retired locations (bank/row) of the repair table:%s, the rules give:%s", t, m));
+  end
+  if (!stk_exact) model = held;
+  foreach (held[loc]) model[loc] = 1;
+  foreach (model[loc]) retired.push_back(loc);
+endfunction
+
 // FAULT CONTROL
 task automatic stk_clear();
   for (int b = 0; b < TAG_BANKS; b++) stk_rows[b].delete();
@@ -362,7 +397,9 @@ task automatic stk_clear();
   stk_unrecorded = 0;
   stk_first_loc = -1;
   stk_loss_fails = 0;
-  stk_last_read = 0;
+  stk_last_read = cycle;
+  stk_seen_from.delete();
+  stk_seen_at.delete();
 endtask
 
 // add one stuck location; the fault takes effect at the next stk_on
@@ -403,7 +440,7 @@ task automatic stk_off();
   ->stk_restore_ev;
   #1;
   stk_restore_slice = -1;
-  foreach (stk_retired[loc]) retired.push_back(loc);
+  stk_table_retired(retired);
   if (retired.size() == 0) return;
   snapshot();
   foreach (retired[i]) write_tag(s, stk_bank(retired[i]), stk_row(retired[i]), rk_invalid_word());
@@ -415,6 +452,20 @@ endtask
 // and the clear that followed it, which may hide it.
 function automatic void stk_loss_read(bit set);
   bit any;
+  if (set) begin
+    stk_seen_from.push_back(stk_last_read);
+    stk_seen_at.push_back(cycle);
+  end
+  if (!stk_exact) begin
+    // any line of the slice that the traffic reached may have been lost
+    if (set) begin
+      bit lines [la_t];
+      foreach (hist[a]) if (slice_of(a[39:6]) == stk_slice) lines[a[39:6]] = 1;
+      foreach (lines[la]) stk_stand_in(la, 1, stk_last_read);
+    end
+    stk_last_read = cycle;
+    return;
+  end
   any = 0;
   foreach (stk_flags[i]) begin
     if (stk_flags[i].seen || stk_flags[i].cleared) continue;
@@ -456,6 +507,13 @@ endfunction
 
 // the flag may have been set at some cycle from a to d
 function automatic bit stk_flag_maybe(longint unsigned a, longint unsigned d);
+  foreach (stk_seen_at[i]) begin
+    longint unsigned c;
+    c = stk_clear_after(stk_seen_at[i]);
+    if (stk_seen_from[i] <= d + STK_MARGIN && (c == 64'hFFFF_FFFF_FFFF_FFFF || c + STK_MARGIN >= a))
+      return 1;
+  end
+  if (!stk_exact) return 0;
   foreach (stk_flags[i]) begin
     longint unsigned c;
     if (stk_flags[i].t > d + STK_MARGIN) continue;
@@ -501,6 +559,25 @@ function automatic bit stk_rewritten(la_t la, longint unsigned t0, longint unsig
   return 0;
 endfunction
 
+// a cacheable read of a lost dirty line that starts after the loss and ends
+// before the next clear, with no full-line write putting the line back
+function automatic bit stk_lost_read(int s);
+  la_t lines [$];
+  if (txn[s].write || !cacheable(txn[s].cache) || !stk_exact) return 0;
+  line_requests(s, lines);
+  foreach (lines[i])
+    foreach (stk_flags[f]) begin
+      longint unsigned c;
+      if (!stk_flags[f].dirty || stk_flags[f].la != lines[i]) continue;
+      if (txn[s].t_addr <= stk_flags[f].t + STK_MARGIN) continue;
+      c = stk_clear_after(stk_flags[f].t > STK_MARGIN ? stk_flags[f].t - STK_MARGIN : 0);
+      if (txn[s].t_done >= c) continue;
+      if (stk_rewritten(lines[i], stk_flags[f].t, txn[s].t_addr)) continue;
+      return 1;
+    end
+  return 0;
+endfunction
+
 // RESPONSES
 // An error response is allowed only to a cacheable request of the slice that
 // is not a full-line write, and only while the flag may be set. A read of a
@@ -510,12 +587,17 @@ task automatic stk_check_responses(string name, int slice, longint unsigned sinc
   int errs;
   int stale;
   int allowed;
+  int under;
   errs = 0;
   stale = 0;
   allowed = 0;
+  under = 0;
   foreach (txn[s]) begin
     la_t lines [$];
+    bit lost_read;
     if (txn[s].port < 0 || !txn[s].accepted || !txn[s].done || txn[s].t_addr < since) continue;
+    lost_read = stk_lost_read(s);
+    if (lost_read) under++;
     if (txn[s].resp != OKAY) begin
       allowed++;
       if (!cacheable(txn[s].cache) || line_count(s, slice) == 0 ||
@@ -530,24 +612,14 @@ task automatic stk_check_responses(string name, int slice, longint unsigned sinc
       end
       continue;
     end
-    if (txn[s].write || !cacheable(txn[s].cache)) continue;
-    line_requests(s, lines);
-    foreach (lines[i])
-      foreach (stk_flags[f]) begin
-        longint unsigned c;
-        if (!stk_flags[f].dirty || stk_flags[f].la != lines[i]) continue;
-        if (txn[s].t_addr <= stk_flags[f].t + STK_MARGIN) continue;
-        c = stk_clear_after(stk_flags[f].t > STK_MARGIN ? stk_flags[f].t - STK_MARGIN : 0);
-        if (txn[s].t_done >= c) continue;
-        if (stk_rewritten(lines[i], stk_flags[f].t, txn[s].t_addr)) continue;
-        stale++;
-        if (stale <= 10)
-          fail($sformatf("%s: read serial %0d of line %09x, lost at cycle %0d, answered OKAY at cycle %0d before the flag was cleared",
-                         name, s, lines[i], stk_flags[f].t, txn[s].t_done));
-      end
+    if (!lost_read) continue;
+    stale++;
+    if (stale <= 10)
+      fail($sformatf("%s: read serial %0d port %0d addr %010x of a lost line answered OKAY at cycle %0d before the flag was cleared",
+                     name, s, txn[s].port, txn[s].addr, txn[s].t_done));
   end
-  $display("%s: %0d error responses inside the lost-data flag, %0d outside it, %0d OKAY reads of lost lines under the flag",
-           name, allowed, errs, stale);
+  $display("%s: %0d error responses inside the lost-data flag, %0d outside it, %0d reads of lost lines under the flag, %0d of them OKAY",
+           name, allowed, errs, under, stale);
 endtask
 
 // ECC LOG
@@ -597,6 +669,27 @@ task automatic stk_check_log(string name, ecc_log_t e, bit [31:0] loss_seen, bit
     fail($sformatf("%s: %0d writes to retired locations", name, stk_retired_writes));
 endtask
 
+// Under relocation a location that a tracker holds is repaired again
+// instead of retired, which the ports do not show, so the log is checked
+// only for what holds whatever the trackers held.
+task automatic stk_check_loose(string name, ecc_log_t e, bit [31:0] loss_seen, bit [31:0] irqs,
+                               int slice);
+  if (e.corr + e.uncorr == 0)
+    fail($sformatf("%s: %s after %0d reads of a stuck word with the bit off", name, ecc_str(e),
+                   stk_reads_off));
+  if (e.info[0] && (e.info[3:2] != 2'd0 || e.info[5:4] != 2'(slice)))
+    fail($sformatf("%s: capture %s, expected a tag error of slice %0d", name, ecc_str(e), slice));
+  if ((e.uncorr != 0) != (loss_seen != 0) || (loss_seen & ~(32'd1 << slice)) != 0)
+    fail($sformatf("%s: LOSS read %08x over the run with %0d uncorrectable errors", name, loss_seen,
+                   e.uncorr));
+  if ((e.corr != 0) != irqs[IRQ_ECC_CORR] || (e.uncorr != 0) != irqs[IRQ_ECC_UNCORR])
+    fail($sformatf("%s: IRQ_STATUS %08x with %s", name, irqs, ecc_str(e)));
+  if (irqs[IRQ_POISON_OVF] || irqs[IRQ_FILL_LOSS] || irqs[IRQ_WB_ERR])
+    fail($sformatf("%s: IRQ_STATUS %08x has a status of a fault the test does not make", name, irqs));
+  if (!irq && (irqs & IRQ_ALL) != 0)
+    fail($sformatf("%s: irq low with IRQ_STATUS %08x all enabled", name, irqs));
+endtask
+
 function automatic int stk_retired_count();
   return stk_retired.size();
 endfunction
@@ -605,7 +698,7 @@ endfunction
 // One tag bit stuck at 0 in every row of one bank of slice 2, under random
 // traffic over lines of which most are in that slice. The bit is a tag
 // address bit, so it disagrees with about half of the valid entries.
-task automatic err_stuck_col(string name);
+task automatic err_stuck_col(string name, bit rekey);
   la_t pool [$];
   int s;
   int b;
@@ -631,6 +724,8 @@ task automatic err_stuck_col(string name);
   start_block();
   apb_wr(REG_IRQ_ENABLE, IRQ_ALL);
   set_backpressure(80);
+  stk_exact = !rekey;
+  if (rekey) rk_setup(8, 1);
   while (pool.size() < lines) begin
     la_t la;
     la = rand_la(s);
@@ -688,7 +783,8 @@ task automatic err_stuck_col(string name);
            stk_corr, stk_uncorr, stk_flags.size(), stk_lost_count(), ecc_str(e), loss, irqs);
 
   if (stk_reads_off == 0) fail($sformatf("%s: no read of a stuck word met the bit off", name));
-  stk_check_log(name, e, loss_seen, irqs, s);
+  if (rekey) stk_check_loose(name, e, loss_seen, irqs, s);
+  else stk_check_log(name, e, loss_seen, irqs, s);
   stk_check_responses(name, s, since);
   apb_wr(REG_LOSS, loss);
   clear_ecc_log();
