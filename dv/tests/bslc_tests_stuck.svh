@@ -69,6 +69,9 @@ typedef struct {
 } stk_flag_t;
 stk_flag_t stk_flags [$];
 longint unsigned stk_clears [$];
+la_t stk_probe [$];                      // lost lines not yet read under the flag
+int stk_probe_reads;
+int stk_open [$];                        // requests of the exact traffic not yet done
 longint unsigned stk_last_read;
 longint unsigned stk_seen_from [$];      // the flag read set, and read clear before that
 longint unsigned stk_seen_at [$];
@@ -127,7 +130,10 @@ function automatic void stk_invalidate(stk_read_t r);
   if (r.word[TE_VALID_BIT] && r.word[TE_DIRTY_BIT]) begin
     f.dirty = 1;
     f.la = la_of(stk_slice, r.word[31:0]);
-    if (stk_exact) stk_stand_in(f.la, 0);
+    if (stk_exact) begin
+      stk_stand_in(f.la, 0);
+      stk_probe.push_back(f.la);
+    end
   end
   stk_flags.push_back(f);
   stk_hit_lost[r.loc] = 1;
@@ -221,10 +227,18 @@ function automatic string stk_op_name();
   return name;
 endfunction
 
+bit stk_trace;                           // +STK_TRACE prints every pass that meets a stuck word
+
 function automatic void stk_apply(stk_read_t pass[$], string op);
   stk_read_t failing [$];
   stk_read_t pick [$];
   int repeats;
+  if (stk_trace)
+    foreach (pass[i])
+      $display("[%0d] stuck word bank %0d row %0d read, %0d bits off, valid %0d dirty %0d, op %s(%0d repeats)",
+               cycle, stk_bank(pass[i].loc), stk_row(pass[i].loc), pass[i].off,
+               pass[i].word[TE_VALID_BIT], pass[i].word[TE_DIRTY_BIT], op,
+               stk_count.exists(op) ? stk_count[op] : 0);
   foreach (pass[i]) begin
     int e;
     if (stk_retired.exists(pass[i].loc)) continue;
@@ -255,6 +269,10 @@ function automatic void stk_apply(stk_read_t pass[$], string op);
   end else begin
     stk_report(pick[0]);
   end
+  if (stk_trace)
+    $display("[%0d] stuck word bank %0d row %0d reported%s, ECC_CORR %0d ECC_UNCORR %0d", cycle,
+             stk_bank(pick[0].loc), stk_row(pick[0].loc),
+             repeats >= STK_REPEATS ? " past the repeat limit" : "", stk_corr, stk_uncorr);
   stk_count[op] = repeats + 1;
   if (repeats + 1 > stk_max_repeats) stk_max_repeats = repeats + 1;
 endfunction
@@ -368,6 +386,7 @@ endfunction
 
 // FAULT CONTROL
 task automatic stk_clear();
+  stk_trace = $test$plusargs("STK_TRACE");
   for (int b = 0; b < TAG_BANKS; b++) stk_rows[b].delete();
   stk_mask.delete();
   stk_value.delete();
@@ -400,6 +419,9 @@ task automatic stk_clear();
   stk_last_read = cycle;
   stk_seen_from.delete();
   stk_seen_at.delete();
+  stk_probe.delete();
+  stk_open.delete();
+  stk_probe_reads = 0;
 endtask
 
 // add one stuck location; the fault takes effect at the next stk_on
@@ -694,6 +716,72 @@ function automatic int stk_retired_count();
   return stk_retired.size();
 endfunction
 
+// TRAFFIC WITH ONE REQUEST A LINE
+// The rows that a pass reads name its op only while no two requests of one
+// line are open, so the exact tests issue a request only once every line it
+// touches is free. The request is drawn as rnd_traffic draws it.
+function automatic void stk_busy_lines(ref bit busy [la_t]);
+  for (int i = stk_open.size() - 1; i >= 0; i--) if (txn[stk_open[i]].done) stk_open.delete(i);
+  busy.delete();
+  foreach (stk_open[i]) begin
+    la_t lines [$];
+    line_requests(stk_open[i], lines);
+    foreach (lines[k]) busy[lines[k]] = 1;
+  end
+endfunction
+
+task automatic stk_traffic(la_t pool[$], int count);
+  for (int n = 0; n < count; n++) begin
+    int p;
+    addr_t addr;
+    int len;
+    int size;
+    bit [1:0] burst;
+    bit [7:0] id;
+    int s;
+    bit busy [la_t];
+    bit clash;
+    p = $urandom_range(3);
+    id = $urandom_range(7);
+    do begin
+      rand_burst(pool[$urandom_range(pool.size() - 1)], addr, len, size, burst);
+      stk_busy_lines(busy);
+      clash = 0;
+      for (int beat = 0; beat <= len; beat++)
+        if (busy.exists(la_t'(beat_addr(addr, size, 8'(len), burst, beat) >> 6))) clash = 1;
+      if (clash) @(posedge clk);
+    end while (clash);
+    if ($urandom_range(99) < rnd_write_pct)
+      s = wr(p, id, addr, len, size, burst, CACHE_WBACK, $urandom_range(15),
+             $urandom_range(99) < rnd_sparse_pct ? 1 : 0);
+    else s = rd(p, id, addr, len, size, burst, CACHE_WBACK, $urandom_range(15));
+    txn[s].lock = $urandom_range(9) == 0;
+    txn[s].prot = 3'($urandom);
+    txn[s].qos = 4'($urandom);
+    stk_open.push_back(s);
+    if ($urandom_range(3) == 0) @(posedge clk);
+  end
+endtask
+
+// One read of each line lost since the last call that no request holds,
+// while the flag is still set, so that every such read must get SLVERR.
+task automatic stk_read_lost(int slice);
+  bit busy [la_t];
+  int reads [$];
+  int start;
+  stk_busy_lines(busy);
+  foreach (stk_probe[i])
+    if (!busy.exists(stk_probe[i])) begin
+      reads.push_back(rd(i % PORTS, 8'h3C, pa_of(stk_probe[i]), 1));
+      stk_open.push_back(reads[$]);
+      busy[stk_probe[i]] = 1;
+    end
+  stk_probe.delete();
+  start = int'(cycle);
+  foreach (reads[i]) while (!txn[reads[i]].done && int'(cycle) - start < 2 * STK_CLEAR_EVERY) @(posedge clk);
+  stk_probe_reads += reads.size();
+endtask
+
 // STUCK COLUMN
 // One tag bit stuck at 0 in every row of one bank of slice 2, under random
 // traffic over lines of which most are in that slice. The bit is a tag
@@ -755,6 +843,15 @@ task automatic err_stuck_col(string name, bit rekey);
         longint unsigned t_read;
         wait_cycles(STK_CLEAR_EVERY);
         if (!clearing) break;
+        stk_read_lost(s);
+        if (stk_trace) begin
+          bit [31:0] c;
+          bit [31:0] u;
+          apb_rd(REG_ECC_CORR, c);
+          apb_rd(REG_ECC_UNCORR, u);
+          $display("[%0d] ECC_CORR %0d ECC_UNCORR %0d read, the rules give %0d and %0d", cycle, c, u,
+                   stk_corr, stk_uncorr);
+        end
         apb_rd(REG_LOSS, v);
         t_read = cycle;
         stk_loss_read(v[s]);
@@ -767,7 +864,8 @@ task automatic err_stuck_col(string name, bit rekey);
       clear_done = 1;
     end
   join_none
-  rnd_traffic(pool, ops);
+  if (rekey) rnd_traffic(pool, ops);
+  else stk_traffic(pool, ops);
   wait_idle();
   clearing = 0;
   wait (clear_done);
