@@ -857,7 +857,7 @@ module bslc_tb #(
                      walk_stale));
   endtask
 
-  // COMPLETION BOUND OF THE SPECIFICATION, WITH Q = 16, L = 1,000, W = 255 AND F = 4
+  // COMPLETION BOUND OF THE SPECIFICATION, WITH Q = 16, L = 1,000 AND W = 255
   function automatic longint unsigned completion_bound();
     longint unsigned q1;
     longint unsigned l;
@@ -870,7 +870,8 @@ module bslc_tb #(
     tr = (MSHRS + 33) * q1 + l;
     tw = (WBTS + 17 + 288) * q1 + l;
     tl = (tr > tw ? tr : tw) + 64 + tr;
-    ts = (32 + 28) * (tl + 16 + 2 * 4 * 16);
+    // T_F of the repeat limit, (R + B) Pp with the 24 banks of the decoupled build
+    ts = (32 + 28) * (tl + 16 + (4 + 24) * 16);
     return 32 * ((16 + 3 * 255 + 15) / 16 * (ts + 32) + ts + 17 * ROWS + 128 * 64 + 33 * 256 + 256);
   endfunction
 

@@ -10,10 +10,6 @@ localparam int BOUND_PP = 16;
 localparam int BOUND_RETRY_DEPTH = 32;
 localparam int BOUND_CHECK_EVERY = 64;
 
-// Extra passes after tag errors, 2 F Pp with the four failing locations of
-// A5. The stuck-cell tests set the term of the repeat limit instead.
-longint unsigned bound_tf = 2 * 4 * BOUND_PP;
-
 int bound_weight [16] = '{default: 1};   // PART_WEIGHT as last written, 0 counting as 1
 longint unsigned bound_stall_rd [PORTS];  // cycles not counted for reads, per port
 longint unsigned bound_stall_wr [PORTS];
@@ -50,8 +46,7 @@ function automatic int bound_latency();
 endfunction
 
 // lock generations on a line: the request itself, one relocation tracker, one
-// maintenance step and every other request on the line open with it, each
-// with the extra passes of the failing tag locations
+// maintenance step and every other request on the line open with it
 function automatic longint unsigned bound_figure(int g, int n, int n_open, int w, int l);
   longint unsigned t_r;
   longint unsigned t_w;
@@ -61,14 +56,12 @@ function automatic longint unsigned bound_figure(int g, int n, int n_open, int w
   longint unsigned t_x;
   longint unsigned t_e;
   longint unsigned t_c;
-  longint unsigned t_f;
   longint unsigned rounds;
   t_r = longint'(MSHRS + 33) * (BOUND_Q + 1) + longint'(l);
   t_w = longint'(WBTS + 17 + 288) * (BOUND_Q + 1) + longint'(l);
   t_l = (t_r > t_w ? t_r : t_w) + 64 + t_r;
-  t_f = bound_tf;
-  t_s = longint'(n) * (t_l + BOUND_PP + t_f);
-  t_s_open = longint'(n_open) * (t_l + BOUND_PP + t_f);
+  t_s = longint'(n) * (t_l + BOUND_PP);
+  t_s_open = longint'(n_open) * (t_l + BOUND_PP);
   rounds = (16 + 3 * longint'(w) + 15) / 16;
   t_x = rounds * (t_s_open + 2 * BOUND_PP);
   t_e = 128 * 64 + 33 * 256 + 256;

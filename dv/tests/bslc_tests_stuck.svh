@@ -57,7 +57,7 @@ int stk_first_loc;
 int stk_first_off;
 bit stk_first_uncorr;
 tag_word_t stk_first_word;
-bit stk_hit_lost [int];                  // locations invalidated as uncorrectable, by the test's step
+bit stk_hit_lost [int];                  // locations invalidated in the test's step
 
 // uncorrectable reports, each of which sets the lost-data flag
 typedef struct {
@@ -190,24 +190,38 @@ function automatic void stk_report(stk_read_t r);
   stk_loc[e] = r.loc;
 endfunction
 
-// past the repeat limit, whatever the syndrome
+// Past the repeat limit the reported entry is invalidated whatever its
+// syndrome. It is reported as uncorrectable, with the lost-data flag, if it
+// is uncorrectable, at a repaired location, or a correctable entry whose
+// corrected entry is valid and dirty. A correctable clean or invalid entry
+// at a location not in the table loses nothing and is reported as
+// correctable. A repaired location is retired, and no other is recorded.
 function automatic void stk_report_past(stk_read_t r);
   int e;
-  if (stk_first_step < 0) begin
-    stk_first_step = r.loc;
-    stk_first_step_uncorr = 1;
-  end
+  bit repaired;
+  bit uncorr;
+  e = stk_entry_of(r.loc);
+  repaired = e >= 0 && stk_state[e] == ERR_REPAIRED;
+  uncorr = r.off > 1 || repaired || (r.word[TE_VALID_BIT] && r.word[TE_DIRTY_BIT]);
   if (stk_corr + stk_uncorr == 0) begin
     stk_first_loc = r.loc;
     stk_first_off = r.off;
-    stk_first_uncorr = 1;
+    stk_first_uncorr = uncorr;
     stk_first_word = r.word;
   end
-  stk_uncorr++;
+  if (stk_first_step < 0) begin
+    stk_first_step = r.loc;
+    stk_first_step_uncorr = uncorr;
+  end
   stk_past_limit++;
-  stk_invalidate(r);
-  e = stk_entry_of(r.loc);
-  if (e >= 0 && stk_state[e] == ERR_REPAIRED) begin
+  if (uncorr) begin
+    stk_uncorr++;
+    stk_invalidate(r);
+  end else begin
+    stk_corr++;
+    stk_hit_lost[r.loc] = 1;
+  end
+  if (repaired) begin
     stk_state[e] = ERR_RETIRED;
     stk_retired[r.loc] = cycle;
   end else if (!stk_retired.exists(r.loc)) begin
@@ -750,7 +764,9 @@ task automatic stk_traffic(la_t pool[$], int count);
       for (int beat = 0; beat <= len; beat++)
         if (busy.exists(la_t'(beat_addr(addr, size, 8'(len), burst, beat) >> 6))) clash = 1;
       if (clash) @(posedge clk);
-    end while (clash);
+    end while (clash && !progress_barked);
+    // nothing completes once the watchdog has fired, so the test ends at its next wait
+    if (progress_barked) return;
     if ($urandom_range(99) < rnd_write_pct)
       s = wr(p, id, addr, len, size, burst, CACHE_WBACK, $urandom_range(15),
              $urandom_range(99) < rnd_sparse_pct ? 1 : 0);
@@ -804,7 +820,6 @@ task automatic err_stuck_col(string name, bit rekey);
   s = ERR_SLICE;
   b = BUILD == 1 ? 0 : 5;
   mask = tag_word_t'(1) << STK_COL_BIT;
-  bound_tf = stk_bound_tf();
   if (!$value$plusargs("OPS=%d", ops)) ops = 1500;
   if (!$value$plusargs("LINES=%d", lines)) lines = 256;
   // fewer rows make a short column that the table can hold, to check the test itself
@@ -907,6 +922,8 @@ endfunction
 // time. After each read the steps of ECC_CORR and ECC_UNCORR, the capture,
 // LOSS and the response must be those the rules give for the reads of the
 // stuck words. The first two lines are dirty, so their loss shows as well.
+// The fifth, which is clean, finds the table full of retired entries and
+// reaches the repeat limit, where its invalidation loses nothing.
 localparam int STK_FIVE = 5;
 localparam int STK_FIVE_BIT = 3;
 
@@ -951,8 +968,9 @@ task automatic stk_step(string name, string what, int s, la_t la, int own, int p
            cycle, name, what, txn[sr].resp, ecc_str(e), loss, stk_corr - corr0, stk_uncorr - uncorr0,
            invalidated ? ", entry invalidated" : "", stk_retired_count(), stk_unrecorded);
 
-  // the step as the rules give it
-  expect_code = invalidated ? SLVERR : OKAY;
+  // the step as the rules give it: a line whose entry was invalidated misses,
+  // and fails if an error of the step has set the flag
+  expect_code = invalidated && stk_flags.size() > flags0 ? SLVERR : OKAY;
   if (txn[sr].resp != expect_code)
     fail($sformatf("%s: read of %s answered %0d, expected %0d", name, what, txn[sr].resp,
                    expect_code));
@@ -983,11 +1001,6 @@ task automatic stk_step(string name, string what, int s, la_t la, int own, int p
   reg_wr(REG_IRQ_STATUS, IRQ_ALL);
 endtask
 
-// T_F under the repeat limit, (R + B) Pp with the 24 banks of the decoupled build
-function automatic longint unsigned stk_bound_tf();
-  return longint'(STK_REPEATS + DEC_BANKS) * BOUND_PP;
-endfunction
-
 task automatic err_stuck_five(string name);
   int s;
   la_t lines [$];
@@ -998,7 +1011,6 @@ task automatic err_stuck_five(string name);
   bit [31:0] loss;
   bit [31:0] irqs;
   s = ERR_SLICE;
-  bound_tf = stk_bound_tf();
   start_block();
   apb_wr(REG_IRQ_ENABLE, IRQ_ALL);
   dn_log_en = 1;
