@@ -54,7 +54,6 @@ int stk_uncorr;
 int stk_unrecorded;                      // errors at a location the table could not record
 int stk_unrecorded_loc;
 int stk_first_loc;
-int stk_first_off;
 bit stk_first_uncorr;
 tag_word_t stk_first_word;
 bit stk_hit_lost [int];                  // locations invalidated in the test's step
@@ -158,7 +157,6 @@ function automatic void stk_report(stk_read_t r);
   end
   if (stk_corr + stk_uncorr == 0) begin
     stk_first_loc = r.loc;
-    stk_first_off = r.off;
     stk_first_uncorr = uncorr;
     stk_first_word = r.word;
   end
@@ -205,7 +203,6 @@ function automatic void stk_report_past(stk_read_t r);
   uncorr = r.off > 1 || repaired || (r.word[TE_VALID_BIT] && r.word[TE_DIRTY_BIT]);
   if (stk_corr + stk_uncorr == 0) begin
     stk_first_loc = r.loc;
-    stk_first_off = r.off;
     stk_first_uncorr = uncorr;
     stk_first_word = r.word;
   end
@@ -891,9 +888,10 @@ task automatic err_stuck_col(string name, bit rekey);
   loss_seen |= loss;
   stk_off();
   err_ok.delete();
-  $display("%s: %0d reads of stuck words, %0d with the bit off, %0d writes, %0d locations retired, %0d errors not recorded, %0d and %0d errors expected, %0d reports set the flag, %0d lost dirty lines; %s LOSS %x IRQ_STATUS %x",
+  $display("%s: %0d reads of stuck words, %0d with the bit off, %0d writes, %0d locations retired, %0d errors not recorded, %0d and %0d errors expected, %0d reports set the flag, %0d lost dirty lines, %0d read under the flag; %s LOSS %x IRQ_STATUS %x",
            name, stk_reads, stk_reads_off, stk_writes, stk_retired_count(), stk_unrecorded,
-           stk_corr, stk_uncorr, stk_flags.size(), stk_lost_count(), ecc_str(e), loss, irqs);
+           stk_corr, stk_uncorr, stk_flags.size(), stk_lost_count(), stk_probe_reads, ecc_str(e),
+           loss, irqs);
 
   if (stk_reads_off == 0) fail($sformatf("%s: no read of a stuck word met the bit off", name));
   if (rekey) stk_check_loose(name, e, loss_seen, irqs, s);
