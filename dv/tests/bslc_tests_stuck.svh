@@ -373,6 +373,7 @@ final
 function automatic void stk_table_retired(ref int retired [$]);
   bit model [int];
   bit held [int];
+  bit same;
   retired.delete();
 `ifndef BSLC_TB_NETLIST
   for (int e = 0; e < STK_TABLE; e++)
@@ -381,7 +382,9 @@ function automatic void stk_table_retired(ref int retired [$]);
             int'(u_dut.g_slice[ERR_SLICE].u_slice.u_sctl.u_decide.u_repair.rep_row_q[ROW_W*e+:ROW_W])] = 1;
 `endif
   foreach (stk_retired[loc]) model[loc] = 1;
-  if (stk_exact && model != held) begin
+  same = model.size() == held.size();
+  foreach (model[loc]) if (!held.exists(loc)) same = 0;
+  if (stk_exact && !same) begin
     string m;
     string t;
     m = "";
