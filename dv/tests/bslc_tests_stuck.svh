@@ -10,8 +10,8 @@
 // tag errors can be counted for the repeat limit. A pass with no reported
 // error is taken as the commit of its op, which ends its count. The rules of
 // the tag repair table are applied to each pass: one failing entry reported,
-// the lowest bank among the uncorrectable ones first, and past the limit that
-// entry invalidated and excluded for the rest of the op.
+// the lowest bank among those that the pass invalidates first, and past the
+// limit that entry invalidated and excluded for the rest of the op.
 localparam int STK_TABLE = 4;            // entries of the tag repair table
 localparam int STK_REPEATS = 4;          // repeat limit R
 localparam int STK_MARGIN = 32;          // cycles from a reported error to LOSS, either way
@@ -144,6 +144,12 @@ function automatic int stk_entry_of(int loc);
   return -1;
 endfunction
 
+function automatic bit stk_repaired(int loc);
+  int e;
+  e = stk_entry_of(loc);
+  return e >= 0 && stk_state[e] == ERR_REPAIRED;
+endfunction
+
 // REPAIR TABLE RULES
 // One reported error of a pass, as the Tag repair table section gives it.
 function automatic void stk_report(stk_read_t r);
@@ -269,11 +275,15 @@ function automatic void stk_apply(stk_read_t pass[$], string op);
     return;
   end
 
-  // one error is reported a pass, the lowest bank among the uncorrectable first
-  pick = failing.find() with (item.off > 1);
+  // One error is reported a pass: the lowest bank among the entries that the
+  // pass invalidates (uncorrectable, at a repaired location, or any past the
+  // limit), else the lowest bank among the correctable ones.
+  repeats = stk_count.exists(op) ? stk_count[op] : 0;
+  foreach (failing[i])
+    if (repeats >= STK_REPEATS || failing[i].off > 1 || stk_repaired(failing[i].loc))
+      pick.push_back(failing[i]);
   if (pick.size() == 0) pick = failing;
   pick.sort() with (item.loc);
-  repeats = stk_count.exists(op) ? stk_count[op] : 0;
   if (repeats >= STK_REPEATS) begin
     stk_report_past(pick[0]);
     stk_excl[op][pick[0].loc] = 1;
