@@ -2120,6 +2120,10 @@ for those registers.
        as uncorrectable, as for an uncorrectable entry above.
    * - Tag, retired location
      - The location is no longer used and its errors are not reported.
+   * - Tag, error on a pass past the repeat limit
+     - The entry is invalidated and the error is reported as uncorrectable,
+       as for an uncorrectable entry above, and the location is excluded
+       for the rest of the op (see `Repeat limit`_).
    * - Data, correctable
      - The corrected data is used and the corrected line is written back to
        the array. ``ECC_CORR`` status is set.
@@ -2220,12 +2224,19 @@ reset.
 Tag repair table
 ~~~~~~~~~~~~~~~~
 
-A lookup that reads a tag entry with a nonzero syndrome writes the corrected
-entry (or an invalid one) and is repeated. A hard fault, such as a bit cell
-stuck at 0 or 1, brings the error back on the repeated lookup. Each slice
-therefore keeps a table of four tag locations (bank and row), each free,
-repaired or retired, and applies these rules to the one tag error that a
-lookup reports.
+A lookup that reads tag entries with a nonzero syndrome reports one of them,
+writes the repair of that one entry alone (the corrected entry, or an invalid
+one) and is repeated. The reported entry is the lowest-numbered bank among
+the uncorrectable ones, or among the correctable ones when none is
+uncorrectable. The other failing entries are left as they are, so they fail
+again on the repeated pass and are reported there in turn. Every failing
+entry that a lookup reads is therefore counted in ``ECC_CORR`` or
+``ECC_UNCORR`` and offered to the capture, one on each pass.
+
+A hard fault, such as a bit cell stuck at 0 or 1, brings the error back on
+the repeated lookup. Each slice therefore keeps a table of four tag
+locations (bank and row), each free, repaired or retired, and applies these
+rules to the one tag error that a pass reports.
 
 .. list-table::
    :header-rows: 1
@@ -2250,9 +2261,7 @@ A lookup that reads a repaired location without an error frees its table
 entry, since the repair held. A location that a relocation tracker holds
 for its move is repaired again instead of retired, and its lookups are
 repeated until the move has cleared it. That wait is the relocation tracker
-term of ``T_S``. Only the reported error changes the table,
-and a lookup that reads several failing entries reports them on its
-successive passes.
+term of ``T_S``. Only the reported error changes the table.
 
 A retired location reads as an invalid, locked entry. It is never a hit, a
 victim, a destination, a captured entry or a maintenance target, it is never
@@ -2261,8 +2270,8 @@ lookup is not repeated for it. The row loses that location until reset,
 which empties the table. The residency walk and the occupancy check of the
 testbench skip retired locations (see `Test-visible storage`_).
 
-Each failing location thus costs a lookup at most two extra passes. A stuck
-bit that disagrees with the corrected entry shows this sequence in the log.
+A stuck bit that disagrees with the corrected entry shows this sequence in
+the log.
 
 .. list-table::
    :header-rows: 1
@@ -2287,9 +2296,57 @@ A stuck bit that agrees with the stored value causes no error, so the
 sequence starts again only when a later write to X disagrees with it (for
 two stuck bits at 0, when a line whose entry has a 1 at both places is
 installed there). A lookup that is repeated counts its request once, as
-before. The table holds every retired location, so a fifth failing location
-in a slice is not retired and its lookups may repeat without bound, which
-assumption A5 of `Completion bound`_ excludes.
+before.
+
+Repeat limit
+^^^^^^^^^^^^
+
+The table cannot hold more than four locations, and a fault such as a stuck
+column of a tag RAM fails every row of its bank whose word disagrees with
+it. Every op that reads tag entries therefore keeps a count of its repeats
+for tag errors: a demand or replayed lookup, a pass issued for an MSHR or a
+writeback tracker (invalidate, evict, redirty), a relocation capture or
+destination pass and a maintenance step. The count starts at 0 when the op
+is first issued and is kept while the op waits in the retry FIFO or at its
+source, until the op commits.
+
+After ``R = 4`` repeats for tag errors, every further pass of the op that
+reads a failing entry handles the reported error as follows, whatever its
+syndrome.
+
+* The entry is invalidated under the rules of an uncorrectable tag entry.
+  The counter of the recorded owner is decremented, the lost-data flag is
+  set, and ``ECC_UNCORR`` counts the error with ``LINE_VALID`` 0 and the
+  syndrome read.
+* A location recorded as repaired is retired as in the table above. Any
+  other location is not recorded, and the table is left unchanged.
+* The location is excluded for the op, and the op is repeated. On its later
+  passes the location reads as an invalid, locked entry without errors, as a
+  retired one does: it is never a hit, a victim, a destination, a captured
+  entry or a maintenance target, and it is never written.
+
+The exclusions of an op are dropped when a pass of it ends without a tag
+error, by a commit or by a wait on a lock or a holder, because the rows that
+it reads can change before it is issued again. The count is kept. Every
+repeat past the limit excludes one more bank, so between two such waits an
+op is repeated for tag errors at most ``R + B`` times, where ``B`` is the
+number of banks that it reads (16 in the skewed build and 24 in the
+decoupled build).
+
+A correctable entry that is invalidated past the limit loses its line. A
+clean line is fetched again from memory by its next access. The data of a
+dirty line is lost, which the lost-data flag reports: while it is set, read
+and partial-write misses of the slice return SLVERR, and its rising edge sets
+``IRQ_STATUS.ECC_UNCORR`` (see `Lost-data flag`_). No loss is silent. The
+entry is not used as corrected, because the decision of a pass is taken on
+the stored bits and the decoder only marks the pass for repetition.
+
+A location that fails again after its invalidation (a stuck bit at 1 under an
+invalid entry, for example) is met again by later ops, and each of them
+reaches the limit before it excludes the location. A slice with a stuck
+column therefore keeps working with lookups that read that bank repeated up
+to ``R + 1`` times, and each of those passes is counted in ``ECC_CORR`` or
+``ECC_UNCORR``.
 
 Reverse pointers exist only in the decoupled build. A pointer is read only
 for the owner check of a drawn entry, and each such read that finds an error
@@ -2410,9 +2467,9 @@ Assumptions
   counts as 1).
 * A4. At most one uncorrectable data error is being refetched per slice at a
   time.
-* A5. At most ``F = 4`` tag locations of a slice fail at a time, counting
-  the retired ones and those repaired but not yet read again (see `Tag
-  repair table`_).
+* A5. Any number of tag locations may fail. The repeat limit of `Tag
+  repair table`_ bounds the repeats of every op for tag errors, which
+  ``T_F`` counts.
 
 Derivation
 ~~~~~~~~~~
@@ -2449,17 +2506,19 @@ allowance ``Pp = 16`` cycles and the port queues given above.
      - ``max(T_R, T_W) + 64 + T_R``
      - 9,986
    * - ``T_F``
-     - Extra passes after tag errors. Each failing location costs a lookup
-       at most two passes of at most ``Pp`` each.
-     - ``2 F Pp``
-     - 128
+     - Extra passes after tag errors between two waits of an op. It is
+       repeated ``R = 4`` times before the limit and then at most once for
+       each of the ``B`` banks that it reads (24 in the decoupled build, the
+       larger), each pass taking at most ``Pp``.
+     - ``(R + B) Pp``
+     - 448
    * - ``T_S``
      - Service in the slice. The op meets at most one new lock for each
        older op on its line in the retry FIFO, the input FIFO or the tag
        pipeline, one relocation tracker and one maintenance step, and it
        and each of those ops may take the extra passes of ``T_F``.
      - ``(RETRY_DEPTH + 28)(T_L + Pp + T_F)``
-     - 607,800
+     - 627,000
    * - ``T_X``
      - Crossbar and admission. At most 16 ops of the slice input FIFO and
        ``3 W`` grants to other ports come first. Every reservation that
@@ -2469,7 +2528,7 @@ allowance ``Pp = 16`` cycles and the port queues given above.
        and relocation at its usual rate take ahead of demand are within
        ``Pp``.
      - ``ceil((16 + 3 W) / 16)(T_S + 2 Pp)``
-     - 1,215,664 (``W`` 1), 29,783,768 (``W`` 255)
+     - 1,254,064 (``W`` 1), 30,724,568 (``W`` 255)
    * - ``T_C``
      - Relocation catch-up after an array walk. Until the slice has caught
        up, relocation takes at most 17 of any 28 tag-pipeline slots ahead of
@@ -2492,11 +2551,11 @@ allowance ``Pp = 16`` cycles and the port queues given above.
    * - ``T_req``
      - Bound for one request.
      - ``G (T_X + T_S + T_C + T_E)``
-     - 59,448,576 (``W`` 1), 973,627,904 (``W`` 255)
+     - 61,291,776 (``W`` 1), 1,004,347,904 (``W`` 255)
 
-An accepted read or write therefore completes within 59,448,576 counted
-cycles at full size with equal weights (about 186 ms at 320 MHz), and within
-973,627,904 with a weight of 255. Smaller parameters give a smaller figure
+An accepted read or write therefore completes within 61,291,776 counted
+cycles at full size with equal weights (about 192 ms at 320 MHz), and within
+1,004,347,904 with a weight of 255. Smaller parameters give a smaller figure
 from the same formulas.
 
 A write to a line in motion is acknowledged after the check of the data it
@@ -2521,7 +2580,7 @@ counts that it actually meets replace the worst cases.
   are those in force.
 
 With ``L = 100`` and equal weights, a request alone on its lines and at its
-port (``g = 1``, ``n = n_open = 1``) completes within 109,338 counted cycles
+port (``g = 1``, ``n = n_open = 1``) completes within 112,218 counted cycles
 at full size.
 
 Watchdog
