@@ -36,6 +36,7 @@ rtl/slice/ctrl/bslc_sctl_decide_mnt.v
 rtl/slice/ctrl/bslc_sctl_decide_chain.v
 rtl/slice/ctrl/bslc_sctl_decide_ecc.v
 rtl/slice/ctrl/bslc_sctl_decide_repair.v
+rtl/slice/ctrl/bslc_sctl_decide_limit.v
 rtl/slice/ctrl/bslc_sctl_decide.v
 rtl/slice/ctrl/bslc_sctl_mnt.v
 rtl/slice/ctrl/bslc_sctl_mshr.v

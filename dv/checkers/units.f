@@ -11,3 +11,4 @@ dv/checkers/bslc_sctl_retry_chk.sv
 dv/checkers/bslc_sctl_resid_chk.sv
 dv/checkers/bslc_sctl_dopq_chk.sv
 dv/checkers/bslc_sctl_env_chk.sv
+dv/checkers/bslc_sctl_limit_chk.sv

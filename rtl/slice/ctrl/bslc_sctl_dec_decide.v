@@ -14,10 +14,7 @@ module bslc_sctl_dec_decide #(
     input [      103:0] lk_op_s7,
     input [2*ROW_W-1:0] lk_rows_s7,
     input [2*ROW_W-1:0] lk_rows_s6,  // for the repair table
-    // Only the tracker number of the S6 op is read.
-    /* verilator lint_off UNUSEDSIGNAL */
     input [      103:0] lk_op_s6,
-    /* verilator lint_on UNUSEDSIGNAL */
     input [        1:0] lk_epoch_s7,
     input [   24*5-1:0] lk_owner_s7,
     input [       23:0] lk_rptr_s7,
@@ -572,7 +569,10 @@ module bslc_sctl_dec_decide #(
   // invalidated like an uncorrectable one. A location held by a relocation
   // tracker waits for the move, which clears it.
   wire [BANKS-1:0] lk_ecc_err = lk_ecc_single | lk_ecc_double;
-  wire [BANKS-1:0] lk_retire = lk_ecc_err & rp_repaired_s7 & ~trk_loc_lock_s7;
+  wire             rp_limit_s7;
+  wire [BANKS-1:0] rp_pick_s7;
+  wire [BANKS-1:0] lk_retire = lk_ecc_err & (rp_repaired_s7 | {BANKS{rp_limit_s7}}) &
+      ~trk_loc_lock_s7;
 
   wire [BANKS-1:0] rp_err_s8;
   wire             rp_upd_s8;
@@ -599,6 +599,7 @@ module bslc_sctl_dec_decide #(
       .lk_rp_double_s7  (lk_rp_double),
       .lk_rp_syndrome_s7(lk_rp_syndrome),
       .lk_dent_s7       (lk_op_dent[DENT_W-1:0]),
+      .pick_s7          (rp_pick_s7),
       .tag_entry_s8     (sctl_tag_entry_s8),
       .err_s8           (rp_err_s8),
       .upd_s8           (rp_upd_s8),
@@ -617,16 +618,25 @@ module bslc_sctl_dec_decide #(
   );
 
   bslc_sctl_decide_repair #(
-      .BANKS(BANKS),
-      .RSETS(2),
-      .ROW_W(ROW_W)
+      .BANKS     (BANKS),
+      .RSETS     (2),
+      .ROW_W     (ROW_W),
+      .MSHRS     (MSHRS),
+      .WBTS      (WBTS),
+      .TRACKERS  (TRACKERS),
+      .TRK_W     (SCTL_DEC_TRK_W),
+      .MNT_BANK_W(SCTL_DEC_BANK_W)
   ) u_repair (
       .clk          (clk),
       .rst_n        (rst_n),
+      .op_s6        (lk_op_s6),
       .rows_s6      (lk_rows_s6),
       .retired_s7   (rp_retired_s7),
       .repaired_s7  (rp_repaired_s7),
+      .limit_s7     (rp_limit_s7),
       .valid_s8     (sctl_valid_s8),
+      .act_s8       (sctl_act_s8),
+      .retry_slot_s8(sctl_retry_slot_s8),
       .err_s8       (rp_err_s8),
       .upd_s8       (rp_upd_s8),
       .upd_bank_s8  (rp_upd_bank_s8),
@@ -691,9 +701,9 @@ module bslc_sctl_dec_decide #(
       .lk_alt_row_s7         (lk_cap_row),
       .lk_owner_s7           (lk_owner_s7),
       .lk_corr_s7            (lk_corr),
-      .lk_ecc_single_s7      (lk_ecc_single),
-      .lk_ecc_double_s7      (lk_ecc_double),
-      .lk_retire_s7          (lk_retire),
+      .lk_ecc_single_s7      (lk_ecc_single & rp_pick_s7),
+      .lk_ecc_double_s7      (lk_ecc_double & rp_pick_s7),
+      .lk_retire_s7          (lk_retire & rp_pick_s7),
       .lk_mshr_alloc_s7      (lk_mshr_alloc),
       .lk_mshr_install_s7    (lk_mshr_install),
       .lk_mshr_evict_s7      (lk_mshr_evict),

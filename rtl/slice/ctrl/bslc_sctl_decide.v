@@ -13,6 +13,7 @@ module bslc_sctl_decide #(
     input [       103:0] lk_op_s7,
     input [16*ROW_W-1:0] lk_rows_s7,
     input [16*ROW_W-1:0] lk_rows_s6,  // for the repair table
+    input [       103:0] lk_op_s6,
     input [        15:0] lk_epoch_s7,
     input [        15:0] lk_fixed_s7,
     input [    16*5-1:0] lk_owner_s7,
@@ -417,7 +418,9 @@ module bslc_sctl_decide #(
   wire        lk_commit = !lk_act_retry && !lk_act_squash;
   wire [15:0] lk_op_we_final = lk_commit ? lk_op_we_all : 16'd0;
   wire [15:0] lk_ecc_err = lk_ecc_single | lk_ecc_double;
-  wire [15:0] lk_retire = lk_ecc_err & rp_repaired_s7 & ~trk_loc_lock_s7;
+  wire        rp_limit_s7;
+  wire [15:0] rp_pick_s7;
+  wire [15:0] lk_retire = lk_ecc_err & (rp_repaired_s7 | {16{rp_limit_s7}}) & ~trk_loc_lock_s7;
 
   wire [15:0] rp_err_s8;
   wire        rp_upd_s8;
@@ -450,6 +453,7 @@ module bslc_sctl_decide #(
       .lk_rp_double_s7  (1'b0),
       .lk_rp_syndrome_s7(6'd0),
       .lk_dent_s7       (1'b0),
+      .pick_s7          (rp_pick_s7),
       .tag_entry_s8     (sctl_tag_entry_s8),
       .err_s8           (rp_err_s8),
       .upd_s8           (rp_upd_s8),
@@ -470,16 +474,25 @@ module bslc_sctl_decide #(
   assign sctl_ecc_bank_s8 = rp_ecc_bank_s9[3:0];
 
   bslc_sctl_decide_repair #(
-      .BANKS(16),
-      .RSETS(16),
-      .ROW_W(ROW_W)
+      .BANKS     (16),
+      .RSETS     (16),
+      .ROW_W     (ROW_W),
+      .MSHRS     (MSHRS),
+      .WBTS      (WBTS),
+      .TRACKERS  (16),
+      .TRK_W     (4),
+      .MNT_BANK_W(4)
   ) u_repair (
       .clk          (clk),
       .rst_n        (rst_n),
+      .op_s6        (lk_op_s6),
       .rows_s6      (lk_rows_s6),
       .retired_s7   (rp_retired_s7),
       .repaired_s7  (rp_repaired_s7),
+      .limit_s7     (rp_limit_s7),
       .valid_s8     (sctl_valid_s8),
+      .act_s8       (sctl_act_s8),
+      .retry_slot_s8(sctl_retry_slot_s8),
       .err_s8       (rp_err_s8),
       .upd_s8       (rp_upd_s8),
       .upd_bank_s8  (rp_upd_bank_s8),
@@ -581,7 +594,7 @@ module bslc_sctl_decide #(
       dc_ev_hit_q       <= lk_valid_s7 && lk_commit && lk_ev_hit;
       dc_ev_miss_q      <= lk_valid_s7 && lk_commit && lk_ev_miss;
       dc_op_we_q        <= (lk_valid_s7 && !lk_ecc_any) ? lk_op_we_final : 16'd0;
-      dc_err_q          <= lk_valid_s7 ? lk_ecc_err : 16'd0;
+      dc_err_q          <= lk_valid_s7 ? rp_pick_s7 : 16'd0;
       dc_mshr_alloc_q   <= lk_valid_s7 && lk_commit && lk_mshr_alloc;
       dc_pass_q         <= lk_valid_s7 && lk_pass;
       dc_q1_use_q       <= lk_valid_s7 && lk_q1_use;

@@ -21,6 +21,9 @@ module bslc_sctl_decide_ecc #(
     input [            5:0] lk_rp_syndrome_s7,
     input [     DENT_W-1:0] lk_dent_s7,
 
+    // the one failing entry that the pass rewrites, chosen as the report
+    output reg [BANKS-1:0] pick_s7,
+
     // S8 entries, which hold the corrected entry of a bank with a single error
     input [BANKS*TE_W-1:0] tag_entry_s8,
 
@@ -52,6 +55,21 @@ module bslc_sctl_decide_ecc #(
   localparam SET_BANKS = BANKS / RSETS;
 
   integer b;
+
+  // S7 WRITE CHOICE
+  // Only the reported entry is rewritten. The others fail again on the
+  // repeated pass and are reported there, so every error is counted.
+  wire [BANKS-1:0] pk_err = lk_ecc_single_s7 | lk_ecc_double_s7;
+  wire [BANKS-1:0] pk_uncorr = lk_ecc_double_s7 | lk_retire_s7;
+  wire [BANKS-1:0] pk_cand = (|pk_uncorr) ? pk_uncorr : pk_err;
+  reg              pk_found;
+  always @* begin
+    pk_found = 1'b0;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      pick_s7[b] = pk_cand[b] && !pk_found;
+      pk_found   = pk_found || pk_cand[b];
+    end
+  end
 
   // S8 FLAGS
   // The flags and syndromes of every bank are registered as they leave the

@@ -1,19 +1,28 @@
 // Tag repair table: locations whose repair is pending or did not hold.
 module bslc_sctl_decide_repair #(
-    parameter BANKS = 16,
-    parameter RSETS = 16,  // banks of one row select share a row
-    parameter ROW_W = 10
+    parameter BANKS      = 16,
+    parameter RSETS      = 16,  // banks of one row select share a row
+    parameter ROW_W      = 10,
+    parameter MSHRS      = 64,
+    parameter WBTS       = 64,
+    parameter TRACKERS   = 16,
+    parameter TRK_W      = 4,
+    parameter MNT_BANK_W = 4
 ) (
     input clk,
     input rst_n,
 
-    // rows read by the op at S6, and the state of its locations at S7
-    input      [RSETS*ROW_W-1:0] rows_s6,
-    output reg [      BANKS-1:0] retired_s7,
-    output reg [      BANKS-1:0] repaired_s7,
+    // op and rows read at S6, and the state of its locations at S7
+    input  [      103:0] op_s6,
+    input  [RSETS*ROW_W-1:0] rows_s6,
+    output [      BANKS-1:0] retired_s7,  // retired, or excluded for the op
+    output reg [  BANKS-1:0] repaired_s7,
+    output               limit_s7,     // the op is past its repeat limit
 
     // lookup at S8 and its reported tag error
     input             valid_s8,
+    input [      1:0] act_s8,
+    input [      4:0] retry_slot_s8,
     input [BANKS-1:0] err_s8,
     input             upd_s8,
     input [      4:0] upd_bank_s8,
@@ -36,6 +45,36 @@ module bslc_sctl_decide_repair #(
   reg [ROW_W*ENTRIES-1:0] rep_row_q;
   reg [    ENTRIES-1:0] rep_match_s7_q;
   reg [    ENTRIES-1:0] rep_match_s8_q;
+  reg [      BANKS-1:0] rep_retired_s7_q;
+  reg [      BANKS-1:0] rep_excl_s8_q;
+
+  // REPEAT LIMIT
+  wire [BANKS-1:0] rep_excl_s7;
+  wire             rep_limit_s8;
+
+  bslc_sctl_decide_limit #(
+      .BANKS     (BANKS),
+      .MSHRS     (MSHRS),
+      .WBTS      (WBTS),
+      .TRACKERS  (TRACKERS),
+      .TRK_W     (TRK_W),
+      .MNT_BANK_W(MNT_BANK_W)
+  ) u_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .op_s6        (op_s6),
+      .excl_s7      (rep_excl_s7),
+      .limit_s7     (limit_s7),
+      .valid_s8     (valid_s8),
+      .act_s8       (act_s8),
+      .retry_slot_s8(retry_slot_s8),
+      .err_s8       (upd_s8),
+      .err_bank_s8  (upd_bank_s8),
+      .err_retire_s8(upd_retire_s8),
+      .limit_s8     (rep_limit_s8)
+  );
+
+  assign retired_s7 = rep_retired_s7_q | rep_excl_s7;
 
   // S6 COMPARE
   // Each entry picks the row of its own bank and compares it once, and the
@@ -75,6 +114,7 @@ module bslc_sctl_decide_repair #(
   reg               rep_free_any;
   reg               rep_reuse_any;
   reg               rep_bank_err;
+  reg               rep_bank_excl;  // excluded banks were not read
   always @* begin
     rep_free_any  = 1'b0;
     rep_reuse_any = 1'b0;
@@ -85,19 +125,24 @@ module bslc_sctl_decide_repair #(
       rep_free_any = rep_free_any || (rep_state_q[2*e+:2] == REP_FREE);
       rep_reuse_pick[e] = (rep_state_q[2*e+:2] == REP_REPAIRED) && !rep_reuse_any;
       rep_reuse_any = rep_reuse_any || (rep_state_q[2*e+:2] == REP_REPAIRED);
-      rep_bank_err = 1'b0;
+      rep_bank_err  = 1'b0;
+      rep_bank_excl = 1'b0;
       for (b = 0; b < BANKS; b = b + 1) begin
         if (rep_bank_q[5*e+:5] == b[4:0]) begin
-          rep_bank_err = err_s8[b];
+          rep_bank_err  = err_s8[b];
+          rep_bank_excl = rep_excl_s8_q[b];
         end
       end
       rep_clean[e] = valid_s8 && rep_match_s8_q[e] && (rep_state_q[2*e+:2] == REP_REPAIRED) &&
-          !rep_bank_err;
+          !rep_bank_err && !rep_bank_excl;
     end
   end
 
   wire               rep_hit = |rep_found;
-  wire [ENTRIES-1:0] rep_alloc = (upd_s8 && !rep_hit) ?
+  // Past the repeat limit a location that is not in the table stays out of
+  // it, and the op excludes it instead.
+  wire               rep_keep_out = rep_limit_s8 && upd_retire_s8;
+  wire [ENTRIES-1:0] rep_alloc = (upd_s8 && !rep_hit && !rep_keep_out) ?
       (rep_free_any ? rep_free_pick : rep_reuse_pick) : {ENTRIES{1'b0}};
   // The table follows what S7 wrote. A location that S7 repaired again
   // stays repaired, and one that it invalidated is retired even when its
@@ -111,13 +156,15 @@ module bslc_sctl_decide_repair #(
       rep_row_q      <= {(ROW_W * ENTRIES) {1'b0}};
       rep_match_s7_q <= {ENTRIES{1'b0}};
       rep_match_s8_q <= {ENTRIES{1'b0}};
-      retired_s7     <= {BANKS{1'b0}};
+      rep_retired_s7_q <= {BANKS{1'b0}};
+      rep_excl_s8_q    <= {BANKS{1'b0}};
       repaired_s7    <= {BANKS{1'b0}};
     end else begin
       // A match taken before an entry changed no longer names its location.
       rep_match_s7_q <= rep_match_s6 & ~rep_alloc;
       rep_match_s8_q <= rep_match_s7_q & ~rep_alloc;
-      retired_s7     <= rep_retired_s6;
+      rep_retired_s7_q <= rep_retired_s6;
+      rep_excl_s8_q    <= rep_excl_s7;
       repaired_s7    <= rep_repaired_s6;
       for (e = 0; e < ENTRIES; e = e + 1) begin
         if (rep_alloc[e]) begin

@@ -104,6 +104,10 @@ localparam SCTL_PTR_GROUPS = 4;       // pointer copies, one per four banks
 localparam SCTL_RELOC_WAIT = 20;      // cycles from a stop or a pointer step to a capture
 localparam SCTL_OWNER_W    = 5;       // owner record of a location, valid and partition
 
+// TAG REPAIR
+localparam SCTL_REP_LIMIT = 4;        // repeats for tag errors before an op excludes what fails
+localparam SCTL_REP_CNT_W = 3;
+
 // MAINTENANCE
 localparam [1:0] SCTL_MNT_CLEAN     = 2'd1;
 localparam [1:0] SCTL_MNT_INVAL     = 2'd2;
