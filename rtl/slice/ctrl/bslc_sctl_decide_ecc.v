@@ -20,12 +20,12 @@ module bslc_sctl_decide_ecc #(
     input                   lk_rp_double_s7,
     input [            5:0] lk_rp_syndrome_s7,
     input [     DENT_W-1:0] lk_dent_s7,
+    input                   lk_limit_s7,     // the op is past its repeat limit
+    input [      BANKS-1:0] lk_repaired_s7,
+    input [ BANKS*TE_W-1:0] lk_corr_s7,
 
     // the one failing entry that the pass rewrites, chosen as the report
     output reg [BANKS-1:0] pick_s7,
-
-    // S8 entries, which hold the corrected entry of a bank with a single error
-    input [BANKS*TE_W-1:0] tag_entry_s8,
 
     // S8 errors for the repair table
     output [BANKS-1:0] err_s8,
@@ -71,6 +71,20 @@ module bslc_sctl_decide_ecc #(
     end
   end
 
+  // A correctable entry invalidated past the limit without a table record
+  // loses nothing when its corrected entry is invalid or clean. It is then
+  // reported as correctable, with the line address of the corrected entry.
+  reg [BANKS-1:0] pk_keep;
+  reg [     31:0] pk_tag;
+  always @* begin
+    pk_tag = 32'd0;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      pk_keep[b] = lk_limit_s7 && lk_ecc_single_s7[b] && !lk_repaired_s7[b] &&
+          !(lk_corr_s7[TE_W*b+BSLC_TE_VALID_BIT] && lk_corr_s7[TE_W*b+BSLC_TE_DIRTY_BIT]);
+      pk_tag = pk_tag | ({32{pick_s7[b]}} & lk_corr_s7[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W]);
+    end
+  end
+
   // S8 FLAGS
   // The flags and syndromes of every bank are registered as they leave the
   // decoders, so the choice of the reported bank starts from registers.
@@ -84,6 +98,8 @@ module bslc_sctl_decide_ecc #(
   reg                   ecc_rp_double_q;
   reg [            5:0] ecc_rp_syndrome_q;
   reg [     DENT_W-1:0] ecc_dent_q;
+  reg                   ecc_keep_q;
+  reg [           31:0] ecc_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,6 +109,7 @@ module bslc_sctl_decide_ecc #(
       ecc_retire_q    <= {BANKS{1'b0}};
       ecc_rp_single_q <= 1'b0;
       ecc_rp_double_q <= 1'b0;
+      ecc_keep_q      <= 1'b0;
     end else begin
       ecc_valid_q     <= lk_valid_s7;
       ecc_single_q    <= lk_valid_s7 ? lk_ecc_single_s7 : {BANKS{1'b0}};
@@ -100,6 +117,7 @@ module bslc_sctl_decide_ecc #(
       ecc_retire_q    <= lk_valid_s7 ? lk_retire_s7 : {BANKS{1'b0}};
       ecc_rp_single_q <= lk_valid_s7 && lk_rp_single_s7;
       ecc_rp_double_q <= lk_valid_s7 && lk_rp_double_s7;
+      ecc_keep_q      <= lk_valid_s7 && |(pick_s7 & pk_keep);
     end
   end
 
@@ -108,6 +126,7 @@ module bslc_sctl_decide_ecc #(
     ecc_rows_q        <= lk_rows_s7;
     ecc_rp_syndrome_q <= lk_rp_syndrome_s7;
     ecc_dent_q        <= lk_dent_s7;
+    ecc_tag_q         <= pk_tag;
   end
 
   // S8 CHOICE
@@ -136,19 +155,15 @@ module bslc_sctl_decide_ecc #(
 
   reg [      6:0] ecc_pick_syndrome;
   reg [ROW_W-1:0] ecc_pick_row;
-  reg [     31:0] ecc_pick_tag;
   reg             ecc_pick_retire;
   always @* begin
     ecc_pick_syndrome = 7'd0;
     ecc_pick_row      = {ROW_W{1'b0}};
-    ecc_pick_tag      = 32'd0;
     ecc_pick_retire   = 1'b0;
     for (b = 0; b < BANKS; b = b + 1) begin
       ecc_pick_syndrome = ecc_pick_syndrome | ({7{ecc_pick_vec[b]}} & ecc_syndrome_q[7*b+:7]);
       ecc_pick_row = ecc_pick_row |
           ({ROW_W{ecc_pick_vec[b]}} & ecc_rows_q[ROW_W*(b/SET_BANKS)+:ROW_W]);
-      ecc_pick_tag = ecc_pick_tag |
-          ({32{ecc_pick_vec[b]}} & tag_entry_s8[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W]);
       ecc_pick_retire = ecc_pick_retire || (ecc_pick_vec[b] && ecc_retire_q[b]);
     end
   end
@@ -160,6 +175,7 @@ module bslc_sctl_decide_ecc #(
   assign upd_retire_s8 = ecc_pick_retire;
 
   // S9 RECORD
+  wire ecc_pick_uncorr = ecc_any_uncorr && !ecc_keep_q;
   wire ecc_rp_err = ecc_rp_single_q || ecc_rp_double_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -171,14 +187,14 @@ module bslc_sctl_decide_ecc #(
   end
 
   always @(posedge clk) begin
-    ecc_uncorr_s9     <= ecc_tag_err ? ecc_any_uncorr : ecc_rp_double_q;
+    ecc_uncorr_s9     <= ecc_tag_err ? ecc_pick_uncorr : ecc_rp_double_q;
     ecc_array_s9      <= ecc_tag_err ? BSLC_ARR_TAG : BSLC_ARR_RPTR;
     ecc_bank_s9       <= ecc_pick_bank;
     ecc_row_s9        <= ecc_pick_row;
     ecc_dent_s9       <= ecc_dent_q;
     ecc_syndrome_s9   <= ecc_tag_err ? ecc_pick_syndrome : {1'b0, ecc_rp_syndrome_q};
-    ecc_line_valid_s9 <= ecc_tag_err && !ecc_any_uncorr;
-    ecc_tag_s9        <= ecc_pick_tag;
+    ecc_line_valid_s9 <= ecc_tag_err && !ecc_pick_uncorr;
+    ecc_tag_s9        <= ecc_pick_uncorr ? 32'd0 : ecc_tag_q;
   end
 
 endmodule
