@@ -2121,9 +2121,10 @@ for those registers.
    * - Tag, retired location
      - The location is no longer used and its errors are not reported.
    * - Tag, error on a pass past the repeat limit
-     - The entry is invalidated and the error is reported as uncorrectable,
-       as for an uncorrectable entry above, and the location is excluded
-       for the rest of the op (see `Repeat limit`_).
+     - The entry is invalidated and the location is excluded for the rest
+       of the op. A clean or invalid correctable entry is reported as
+       correctable, and any other is reported as uncorrectable, as for an
+       uncorrectable entry above (see `Repeat limit`_).
    * - Data, correctable
      - The corrected data is used and the corrected line is written back to
        the array. ``ECC_CORR`` status is set.
@@ -2311,35 +2312,45 @@ is first issued and is kept while the op waits in the retry FIFO or at its
 source, until the op commits.
 
 After ``R = 4`` repeats for tag errors, every further pass of the op that
-reads a failing entry handles the reported error as follows, whatever its
-syndrome.
+reads a failing entry invalidates the reported entry, whatever its
+syndrome, and the counter of the recorded owner is decremented.
 
-* The entry is invalidated under the rules of an uncorrectable tag entry.
-  The counter of the recorded owner is decremented, the lost-data flag is
-  set, and ``ECC_UNCORR`` counts the error with ``LINE_VALID`` 0 and the
-  syndrome read.
 * A location recorded as repaired is retired as in the table above. Any
   other location is not recorded, and the table is left unchanged.
+* An uncorrectable entry, an entry at a location recorded as repaired, and
+  a correctable entry whose corrected entry is valid and dirty are handled
+  under the rules of an uncorrectable tag entry. The lost-data flag is set,
+  and ``ECC_UNCORR`` counts the error with ``LINE_VALID`` 0 and the syndrome
+  read.
+* A correctable entry at a location that is not in the table, whose
+  corrected entry is invalid or clean, loses nothing. ``ECC_CORR`` counts
+  the error and the capture holds the line address of the corrected entry,
+  as for any correctable error, and the lost-data flag is not set. The next
+  access to the line misses and fetches it from memory.
 * The location is excluded for the op, and the op is repeated. On its later
   passes the location reads as an invalid, locked entry without errors, as a
   retired one does: it is never a hit, a victim, a destination, a captured
   entry or a maintenance target, and it is never written.
 
+A location that a relocation tracker holds for its move is repaired again
+past the limit as well, and the op is repeated until the move has cleared
+it, as below the limit.
+
 The exclusions of an op are dropped when a pass of it ends without a tag
 error, by a commit or by a wait on a lock or a holder, because the rows that
 it reads can change before it is issued again. The count is kept. Every
 repeat past the limit excludes one more bank, so between two such waits an
-op is repeated for tag errors at most ``R + B`` times, where ``B`` is the
-number of banks that it reads (16 in the skewed build and 24 in the
-decoupled build).
+op is repeated for tag errors at most ``R + B`` times, besides the repeats
+that wait for a relocation tracker, where ``B`` is the number of banks that
+it reads (16 in the skewed build and 24 in the decoupled build).
 
-A correctable entry that is invalidated past the limit loses its line. A
-clean line is fetched again from memory by its next access. The data of a
-dirty line is lost, which the lost-data flag reports: while it is set, read
-and partial-write misses of the slice return SLVERR, and its rising edge sets
-``IRQ_STATUS.ECC_UNCORR`` (see `Lost-data flag`_). No loss is silent. The
-entry is not used as corrected, because the decision of a pass is taken on
-the stored bits and the decoder only marks the pass for repetition.
+The data of a dirty line whose entry is invalidated past the limit is lost,
+which the lost-data flag reports: while it is set, read and partial-write
+misses of the slice return SLVERR, and its rising edge sets
+``IRQ_STATUS.ECC_UNCORR`` (see `Lost-data flag`_). No loss is silent. A
+correctable entry is not used as corrected, because the decision of a pass
+is taken on the stored bits and the decoder only marks the pass for
+repetition.
 
 A location that fails again after its invalidation (a stuck bit at 1 under an
 invalid entry, for example) is met again by later ops, and each of them
