@@ -8,6 +8,8 @@
 localparam int BOUND_Q = 16;
 localparam int BOUND_PP = 16;
 localparam int BOUND_RETRY_DEPTH = 32;
+localparam int BOUND_REP_LIMIT = 4;     // repeats for tag errors before exclusions
+localparam int BOUND_REP_BANKS = 24;    // banks of a lookup, the larger build
 localparam int BOUND_CHECK_EVERY = 64;
 
 int bound_weight [16] = '{default: 1};   // PART_WEIGHT as last written, 0 counting as 1
@@ -51,6 +53,7 @@ function automatic longint unsigned bound_figure(int g, int n, int n_open, int w
   longint unsigned t_r;
   longint unsigned t_w;
   longint unsigned t_l;
+  longint unsigned t_f;
   longint unsigned t_s;
   longint unsigned t_s_open;
   longint unsigned t_x;
@@ -60,8 +63,9 @@ function automatic longint unsigned bound_figure(int g, int n, int n_open, int w
   t_r = longint'(MSHRS + 33) * (BOUND_Q + 1) + longint'(l);
   t_w = longint'(WBTS + 17 + 288) * (BOUND_Q + 1) + longint'(l);
   t_l = (t_r > t_w ? t_r : t_w) + 64 + t_r;
-  t_s = longint'(n) * (t_l + BOUND_PP);
-  t_s_open = longint'(n_open) * (t_l + BOUND_PP);
+  t_f = longint'(BOUND_REP_LIMIT + BOUND_REP_BANKS) * BOUND_PP;
+  t_s = longint'(n) * (t_l + BOUND_PP + t_f);
+  t_s_open = longint'(n_open) * (t_l + BOUND_PP + t_f);
   rounds = (16 + 3 * longint'(w) + 15) / 16;
   t_x = rounds * (t_s_open + 2 * BOUND_PP);
   t_e = 128 * 64 + 33 * 256 + 256;
