@@ -436,8 +436,9 @@ The tag pipeline takes one operation per cycle.
        SECDED decoders run beside the decision and feed only the repair
        write, a replay flag and the clear of the op's own write enables. An
        op that read any entry with a nonzero syndrome drops its decision,
-       writes the corrected or invalidated entries and replays, so no path
-       runs from the tag register through a decoder into the decision.
+       writes the corrected or invalidated entry of the one bank that it
+       reports and replays, so no path runs from the tag register through a
+       decoder into the decision.
    * - S8
      - Decide and commit: tag writes, reverse-pointer writes, MSHR and
        tracker allocation, commit-order queue write, retry push. The
@@ -455,6 +456,38 @@ uncorrectable, and from then on the retired vector masks the location out
 of the compare, the pools and the error flags, as if it were an invalid
 locked entry. The rules and the log are given in the interface
 specification (Tag repair table).
+
+A pass rewrites only the entry that it reports. The bank is chosen at S7
+from the decoder flags by the same priority as the report (uncorrectable
+and retiring entries first, then the lowest bank), and the one-hot result is
+registered as the repair write enable. The other failing entries keep their
+code words and are reported by the repeated passes, one each.
+
+The repeat limit lives in ``bslc_sctl_decide_limit`` inside the repair unit.
+It keeps a count of repeats for tag errors and a vector of excluded banks
+for every source that can repeat an op:
+
+* the 32 retry slots (a demand takes its slot when it is pushed),
+* the MSHRs (invalidate and evict passes) and the writeback trackers
+  (redirty passes),
+* the relocation trackers, once for captures and once for moves,
+* the banks of the array walk's entry steps and its one row read,
+* 16 places for address-walk lines, found by tag, since the address walk
+  holds at most 16 lines in flight or queued.
+
+The place of the S6 op is read and registered as a limit flag and an
+excluded-bank vector for S7. The vector is ORed into the retired vector, so
+an excluded bank needs no new logic in the compare or the pools, and the
+limit flag turns every failing entry of the op into a retiring one. At S8 the
+place is updated from the outcome of the pass: a tag error counts one more
+repeat (saturating at the limit) and, past the limit, adds the reported
+bank, a wait on a lock clears the vector, and any other end clears both.
+Past the limit a location that is not in the table is kept out of it. A
+correctable entry invalidated there whose corrected entry is clean or
+invalid loses nothing, so the report unit takes its line address from the
+corrected entry at S7 and reports it as correctable, which sets no loss. Both
+flags reach S7 from registers and the update starts from S8 registers, so
+the limit adds no logic between the tag RAM output and a write enable.
 
 The metadata read-modify-write loop runs RAM, register, logic, register, RAM.
 The wide compare of S7 and the decision of S8 never share a cycle with a RAM
@@ -554,8 +587,8 @@ another RAM.
 Each bank is written at the row its skew read, except the source of a move,
 which is written at its captured row. The owner record of that location is
 taken from the moving line, since it was not read. A commit writes at most
-one reverse pointer. A replay after a tag error writes only the repairs, at
-the rows that were read.
+one reverse pointer. A replay after a tag error writes only the repair of
+the reported entry, at the row that was read.
 
 Hazards
 ~~~~~~~

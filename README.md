@@ -57,9 +57,13 @@ one interrupt reports errors.
   poisoned-line table for dirty ones, and a per-slice lost-data flag that
   answers misses with SLVERR when a lost dirty line cannot be recorded.
 - A tag repair table of four locations per slice, which retires a tag
-  location whose repair does not hold, so a stuck tag bit costs at most two
-  extra passes, and parity on the owner record of every tag location, which
-  is rebuilt from its tag entry when it fails.
+  location whose repair does not hold, and a limit of four repeats per op
+  for tag errors, past which an op invalidates and excludes each location
+  that still fails, so any number of failing locations, a stuck column
+  among them, costs an op at most 4 + B repeats (B = 16 or 24 banks). Every
+  failing entry that a lookup reads is counted, one per pass. Parity on the
+  owner record of every tag location, which is rebuilt from its tag entry
+  when it fails.
 - Random victim selection from a keyed generator, preferring invalid ways,
   with per-partition caps.
 - Maintenance: clean, invalidate and clean-invalidate by address range, by
@@ -226,8 +230,9 @@ and a reason each, in `dv/known_issues.list`. The main ones are:
 - the skewed relocation states are proved only for a window after one
   reached state, and the decoupled proof ends without an answer
   (formal:depth, formal:decoupled-reach);
-- a tag fault that fails more than four locations of a slice, such as a
-  stuck column, is not bounded (ecc:tag-repair-capacity);
+- the tag repeat limit is tested in a unit bench only, and a correctable
+  dirty entry invalidated at the limit loses its line (test:stuck-tag-reads,
+  ecc:limit-dirty-loss);
 - CI runs `make lint test elab` and `make mutants` but neither coverage nor
   the proofs, above its ten-minute aim (ci:sign-off, ci:time), and measures
   the performance targets only in the unit benches (ci:targets).
