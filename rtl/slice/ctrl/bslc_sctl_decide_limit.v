@@ -10,12 +10,12 @@ module bslc_sctl_decide_limit #(
     input clk,
     input rst_n,
 
-    // S6 op and its state at S7
+    // S6 op with its excluded banks, and its limit flag at S7
     // Only the source, reference, tag and bank of the S6 op are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input      [    103:0] op_s6,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg [BANKS-1:0] excl_s7,
+    output     [BANKS-1:0] excl_s6,
     output reg             limit_s7,
 
     // S8 outcome of the op
@@ -139,7 +139,10 @@ module bslc_sctl_decide_limit #(
     end
   end
 
+  assign excl_s6 = rd_excl;
+
   // S7 AND S8 COPIES
+  reg [  BANKS-1:0] excl_s7_q;
   reg [        1:0] kind_s7_q;
   reg [PLACE_W-1:0] place_s7_q;
   reg [       31:0] tag_s7_q;
@@ -155,7 +158,7 @@ module bslc_sctl_decide_limit #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      excl_s7    <= {BANKS{1'b0}};
+      excl_s7_q  <= {BANKS{1'b0}};
       limit_s7   <= 1'b0;
       kind_s7_q  <= KIND_NONE;
       cnt_s7_q   <= {CNT_W{1'b0}};
@@ -164,13 +167,13 @@ module bslc_sctl_decide_limit #(
       excl_s8_q  <= {BANKS{1'b0}};
       limit_s8_q <= 1'b0;
     end else begin
-      excl_s7    <= rd_excl;
+      excl_s7_q  <= rd_excl;
       limit_s7   <= (rd_cnt >= LIMIT);
       kind_s7_q  <= op_kind;
       cnt_s7_q   <= rd_cnt;
       kind_s8_q  <= kind_s7_q;
       cnt_s8_q   <= cnt_s7_q;
-      excl_s8_q  <= excl_s7;
+      excl_s8_q  <= excl_s7_q;
       limit_s8_q <= limit_s7;
     end
   end

@@ -15,7 +15,7 @@ module bslc_sctl_decide_repair #(
     // op and rows read at S6, and the state of its locations at S7
     input  [      103:0] op_s6,
     input  [RSETS*ROW_W-1:0] rows_s6,
-    output [      BANKS-1:0] retired_s7,  // retired, or excluded for the op
+    output reg [  BANKS-1:0] retired_s7,  // retired, or excluded for the op
     output reg [  BANKS-1:0] repaired_s7,
     output               limit_s7,     // the op is past its repeat limit
 
@@ -45,11 +45,11 @@ module bslc_sctl_decide_repair #(
   reg [ROW_W*ENTRIES-1:0] rep_row_q;
   reg [    ENTRIES-1:0] rep_match_s7_q;
   reg [    ENTRIES-1:0] rep_match_s8_q;
-  reg [      BANKS-1:0] rep_retired_s7_q;
+  reg [      BANKS-1:0] rep_excl_s7_q;
   reg [      BANKS-1:0] rep_excl_s8_q;
 
   // REPEAT LIMIT
-  wire [BANKS-1:0] rep_excl_s7;
+  wire [BANKS-1:0] rep_excl_s6;
   wire             rep_limit_s8;
 
   bslc_sctl_decide_limit #(
@@ -63,7 +63,7 @@ module bslc_sctl_decide_repair #(
       .clk          (clk),
       .rst_n        (rst_n),
       .op_s6        (op_s6),
-      .excl_s7      (rep_excl_s7),
+      .excl_s6      (rep_excl_s6),
       .limit_s7     (limit_s7),
       .valid_s8     (valid_s8),
       .act_s8       (act_s8),
@@ -73,8 +73,6 @@ module bslc_sctl_decide_repair #(
       .err_retire_s8(upd_retire_s8),
       .limit_s8     (rep_limit_s8)
   );
-
-  assign retired_s7 = rep_retired_s7_q | rep_excl_s7;
 
   // S6 COMPARE
   // Each entry picks the row of its own bank and compares it once, and the
@@ -156,15 +154,18 @@ module bslc_sctl_decide_repair #(
       rep_row_q      <= {(ROW_W * ENTRIES) {1'b0}};
       rep_match_s7_q <= {ENTRIES{1'b0}};
       rep_match_s8_q <= {ENTRIES{1'b0}};
-      rep_retired_s7_q <= {BANKS{1'b0}};
-      rep_excl_s8_q    <= {BANKS{1'b0}};
+      retired_s7     <= {BANKS{1'b0}};
+      rep_excl_s7_q  <= {BANKS{1'b0}};
+      rep_excl_s8_q  <= {BANKS{1'b0}};
       repaired_s7    <= {BANKS{1'b0}};
     end else begin
       // A match taken before an entry changed no longer names its location.
       rep_match_s7_q <= rep_match_s6 & ~rep_alloc;
       rep_match_s8_q <= rep_match_s7_q & ~rep_alloc;
-      rep_retired_s7_q <= rep_retired_s6;
-      rep_excl_s8_q    <= rep_excl_s7;
+      // An excluded bank reads as a retired one, from the same register.
+      retired_s7     <= rep_retired_s6 | rep_excl_s6;
+      rep_excl_s7_q  <= rep_excl_s6;
+      rep_excl_s8_q  <= rep_excl_s7_q;
       repaired_s7    <= rep_repaired_s6;
       for (e = 0; e < ENTRIES; e = e + 1) begin
         if (rep_alloc[e]) begin
