@@ -431,6 +431,12 @@ endtask
 // single flip: with four retired entries it is not recorded, is corrected,
 // and its line hits. A retired location is never written again, so the lines
 // filled afterwards over the rows of the four must all go elsewhere.
+// In mntx_repair_limit the fifth location gets a bit of its line's tag stuck
+// at 0 instead, so the repair never holds and the table cannot record it.
+// The read reaches the repeat limit: four passes count a correctable error
+// each, the fifth invalidates the clean entry as a correctable error with
+// no loss and excludes it, and the sixth misses and fetches the line.
+localparam int MNTX_REPAIR_LIMIT = 4;    // repeats before exclusions, from the specification
 localparam int MNTX_REPAIR_FILLS = 96;   // fills over the row of each retired location
 
 task automatic mntx_tag_counts(output bit [31:0] corr, output bit [31:0] uncorr);
@@ -480,7 +486,7 @@ task automatic mntx_two_flips(int s, where_t spots[$], int retired);
   reg_wr(REG_IRQ_STATUS, IRQ_ALL);
 endtask
 
-task automatic t_mntx_repair_full(string name, bit two_flips);
+task automatic t_mntx_repair_full(string name, bit two_flips, bit stuck_fifth = 0);
   int s;
   la_t lines[$];
   where_t spots[$];
@@ -560,7 +566,36 @@ task automatic t_mntx_repair_full(string name, bit two_flips);
   snapshot();
   w = find_line(lines[4]);
   if (!w.found) fail($sformatf("line %09x of the fifth location has left the cache", lines[4]));
-  else begin
+  else if (stuck_fifth) begin
+    tag_word_t mask;
+    int k;
+    // the lowest tag bit at 1, so that the invalid entry agrees with the cell
+    k = -1;
+    for (int b = 0; b < 32 && k < 0; b++) if (tag_img[s][w.bank][w.row][b]) k = b;
+    if (k < 0) k = 0;
+    mask = tag_word_t'(1) << k;
+    clear_ecc_log();
+    mntx_tag_counts(corr0, uncorr0);
+    err_stuck_on(s, w.bank, w.row, mask, '0);
+    expect_resp(rd(0, 8'h2B, pa_of(lines[4]), 1), OKAY);
+    wait_idle();
+    mntx_tag_counts(corr1, uncorr1);
+    err_stuck_off();
+    apb_rd(REG_LOSS, loss);
+    $display("[%0d] fifth location stuck (bank %0d row %0d, tag bit %0d): %0d reads of the word, ECC_CORR +%0d, ECC_UNCORR +%0d, LOSS %x",
+             cycle, w.bank, w.row, k, err_stuck_reads, corr1 - corr0, uncorr1 - uncorr0, loss);
+    if (corr1 - corr0 != MNTX_REPAIR_LIMIT + 1 || uncorr1 - uncorr0 != 0 || loss != 0)
+      fail($sformatf("fifth location stuck: ECC_CORR and ECC_UNCORR stepped by %0d and %0d and LOSS reads %08x, expected %0d, 0 and 0",
+                     corr1 - corr0, uncorr1 - uncorr0, loss, MNTX_REPAIR_LIMIT + 1));
+    snapshot();
+    w = find_line(lines[4]);
+    if (!w.found)
+      fail($sformatf("line %09x is not resident after its refetch", lines[4]));
+    else if (w.bank == spots[4].bank && w.row == spots[4].row)
+      fail($sformatf("line %09x was filled again into its excluded location", lines[4]));
+    expect_resp(rd(1, 8'h2E, pa_of(lines[4]), 1), OKAY);
+    wait_idle();
+  end else begin
     clear_ecc_log();
     mntx_tag_counts(corr0, uncorr0);
     flip_tag(lines[4], w, tag_mask(3));
@@ -609,6 +644,7 @@ task automatic run_test_mntx(string name, output bit found);
     "mntx_swap_poison": t_mntx_swap_poison();
     "mntx_repair_full": t_mntx_repair_full(name, 0);
     "mntx_repair_two": t_mntx_repair_full(name, 1);
+    "mntx_repair_limit": t_mntx_repair_full(name, 0, 1);
     default: found = 0;
   endcase
 endtask

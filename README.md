@@ -230,9 +230,9 @@ and a reason each, in `dv/known_issues.list`. The main ones are:
 - the skewed relocation states are proved only for a window after one
   reached state, and the decoupled proof ends without an answer
   (formal:depth, formal:decoupled-reach);
-- the tag repeat limit is tested in a unit bench only, and a correctable
-  dirty entry invalidated at the limit loses its line (test:stuck-tag-reads,
-  ecc:limit-dirty-loss);
+- the tag repeat limit is tested at the top level by one read only, and a
+  correctable dirty entry invalidated at the limit loses its line
+  (test:stuck-tag-reads, ecc:limit-dirty-loss);
 - CI runs `make lint test elab` and `make mutants` but neither coverage nor
   the proofs, above its ten-minute aim (ci:sign-off, ci:time), and measures
   the performance targets only in the unit benches (ci:targets).
