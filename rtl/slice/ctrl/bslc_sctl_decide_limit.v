@@ -69,12 +69,14 @@ module bslc_sctl_decide_limit #(
   localparam [PLACE_W-1:0] ENTRY_AT = ENTRY_WORD[PLACE_W-1:0];
   localparam [PLACE_W-1:0] CAP_AT = CAP_WORD[PLACE_W-1:0];
   localparam [PLACE_W-1:0] ROW_AT = ROW_WORD[PLACE_W-1:0];
+  localparam [PLACE_W-1:0] LAST_AT = ROW_AT;  // the row read has the last place
 
   localparam [1:0] KIND_NONE = 2'd0;  // a demand before its first push
   localparam [1:0] KIND_PLACE = 2'd1;
   localparam [1:0] KIND_LINE = 2'd2;
 
   integer p;
+  integer r;
   integer l;
 
   wire [1:0] op_src = op_s6[SCTL_OP_SRC_LSB+:2];
@@ -126,9 +128,15 @@ module bslc_sctl_decide_limit #(
     for (l = 0; l < LINES; l = l + 1) begin
       rd_line_hit[l] = line_valid_q[l] && (line_tag_q[l] == op_tag);
     end
+    // The places are read through a one-hot select, so that a reference
+    // past its own range, which cannot occur, reads zero.
     if (op_kind == KIND_PLACE) begin
-      rd_cnt  = cnt_q[op_place];
-      rd_excl = excl_q[op_place];
+      for (r = 0; r < PLACES; r = r + 1) begin
+        if (op_place == r[PLACE_W-1:0]) begin
+          rd_cnt  = cnt_q[r];
+          rd_excl = excl_q[r];
+        end
+      end
     end else if (op_kind == KIND_LINE) begin
       for (l = 0; l < LINES; l = l + 1) begin
         if (rd_line_hit[l]) begin
@@ -244,7 +252,7 @@ module bslc_sctl_decide_limit #(
         line_excl_q[l] <= {BANKS{1'b0}};
       end
     end else begin
-      if (upd_place_we) begin
+      if (upd_place_we && (upd_place <= LAST_AT)) begin
         cnt_q[upd_place]  <= cnt_new;
         excl_q[upd_place] <= excl_new;
       end
