@@ -2228,11 +2228,14 @@ Tag repair table
 A lookup that reads tag entries with a nonzero syndrome reports one of them,
 writes the repair of that one entry alone (the corrected entry, or an invalid
 one) and is repeated. The reported entry is the lowest-numbered bank among
-the uncorrectable ones, or among the correctable ones when none is
-uncorrectable. The other failing entries are left as they are, so they fail
-again on the repeated pass and are reported there in turn. Every failing
-entry that a lookup reads is therefore counted in ``ECC_CORR`` or
-``ECC_UNCORR`` and offered to the capture, one on each pass.
+the entries that the pass invalidates: uncorrectable entries, single-bit
+errors at a location recorded as repaired, and every failing entry past the
+repeat limit (see `Repeat limit`_). When there is none, it is the
+lowest-numbered bank among the correctable entries. The other failing
+entries are left as they are, so they fail again on the repeated pass and
+are reported there in turn. Every failing entry that a lookup reads is
+therefore counted in ``ECC_CORR`` or ``ECC_UNCORR`` and offered to the
+capture, one on each pass.
 
 A hard fault, such as a bit cell stuck at 0 or 1, brings the error back on
 the repeated lookup. Each slice therefore keeps a table of four tag
