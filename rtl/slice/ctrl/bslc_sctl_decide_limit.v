@@ -53,70 +53,68 @@ module bslc_sctl_decide_limit #(
   localparam CAP_BASE = ENTRY_BASE + BANKS;
   localparam ROW_PLACE = CAP_BASE + TRACKERS;
   localparam PLACES = ROW_PLACE + 1;
-  localparam PLACE_W = $clog2(PLACES);
-
-  localparam [31:0] RETRY_WORD = RETRY_BASE;
-  localparam [31:0] MSHR_WORD = MSHR_BASE;
-  localparam [31:0] WBT_WORD = WBT_BASE;
-  localparam [31:0] TRK_WORD = TRK_BASE;
-  localparam [31:0] ENTRY_WORD = ENTRY_BASE;
-  localparam [31:0] CAP_WORD = CAP_BASE;
-  localparam [31:0] ROW_WORD = ROW_PLACE;
-  localparam [PLACE_W-1:0] RETRY_AT = RETRY_WORD[PLACE_W-1:0];
-  localparam [PLACE_W-1:0] MSHR_AT = MSHR_WORD[PLACE_W-1:0];
-  localparam [PLACE_W-1:0] WBT_AT = WBT_WORD[PLACE_W-1:0];
-  localparam [PLACE_W-1:0] TRK_AT = TRK_WORD[PLACE_W-1:0];
-  localparam [PLACE_W-1:0] ENTRY_AT = ENTRY_WORD[PLACE_W-1:0];
-  localparam [PLACE_W-1:0] CAP_AT = CAP_WORD[PLACE_W-1:0];
-  localparam [PLACE_W-1:0] ROW_AT = ROW_WORD[PLACE_W-1:0];
-  localparam [PLACE_W-1:0] LAST_AT = ROW_AT;  // the row read has the last place
-
-  localparam [1:0] KIND_NONE = 2'd0;  // a demand before its first push
-  localparam [1:0] KIND_PLACE = 2'd1;
-  localparam [1:0] KIND_LINE = 2'd2;
 
   integer p;
   integer r;
   integer l;
 
+  // S6 PLACE
+  // The place is decoded from the reference field of each source without an
+  // adder, so the read is one level of decode and one AND-OR tree.
   wire [1:0] op_src = op_s6[SCTL_OP_SRC_LSB+:2];
   wire [2:0] op_sub = op_s6[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W];
   wire [5:0] op_ref = op_s6[SCTL_OP_REF_LSB+:SCTL_OP_REF_W];
   wire [31:0] op_tag = op_s6[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
   wire [MNT_BANK_W-1:0] op_bank = op_s6[SCTL_OP_AUX_LSB+:MNT_BANK_W];
-  wire [PLACE_W-1:0] ref_slot = {{(PLACE_W - 5) {1'b0}}, op_ref[4:0]};
-  wire [PLACE_W-1:0] ref_trk = {{(PLACE_W - TRK_W) {1'b0}}, op_ref[TRK_W-1:0]};
-  wire [PLACE_W-1:0] ref_full = {{(PLACE_W - 6) {1'b0}}, op_ref};
-  wire [PLACE_W-1:0] ref_bank = {{(PLACE_W - MNT_BANK_W) {1'b0}}, op_bank};
 
-  reg [1:0] op_kind;
-  reg [PLACE_W-1:0] op_place;
-  always @* begin
-    op_kind  = KIND_PLACE;
-    op_place = {PLACE_W{1'b0}};
-    case (op_src)
-      SCTL_SRC_DEMAND: op_kind = KIND_NONE;
-      SCTL_SRC_REPLAY: op_place = RETRY_AT + ref_slot;
-      SCTL_SRC_RELOC:  op_place = (op_ref[5] ? CAP_AT : TRK_AT) + ref_trk;
-      default: begin
-        case (op_sub)
-          SCTL_PASS_INVAL, SCTL_PASS_EVICT: op_place = MSHR_AT + ref_full;
-          SCTL_PASS_REDIRTY: op_place = WBT_AT + ref_full;
-          SCTL_PASS_MNT_LINE: op_kind = KIND_LINE;
-          SCTL_PASS_MNT_ROW: op_place = ROW_AT;
-          default: op_place = ENTRY_AT + ref_bank;
-        endcase
+  function [PLACES-1:0] place_sel;
+    input retry;
+    input [1:0] src;
+    input [2:0] sub;
+    input [5:0] ref_field;
+    input [4:0] slot;
+    input [MNT_BANK_W-1:0] bank;
+    reg pass;
+    integer i;
+    begin
+      pass = (src == SCTL_SRC_PASS);
+      place_sel = {PLACES{1'b0}};
+      for (i = 0; i < 32; i = i + 1) begin
+        place_sel[RETRY_BASE+i] = retry && (slot == i[4:0]);
       end
-    endcase
-  end
+      for (i = 0; i < MSHRS; i = i + 1) begin
+        place_sel[MSHR_BASE+i] = pass && ((sub == SCTL_PASS_INVAL) || (sub == SCTL_PASS_EVICT)) &&
+            (ref_field == i[5:0]);
+      end
+      for (i = 0; i < WBTS; i = i + 1) begin
+        place_sel[WBT_BASE+i] = pass && (sub == SCTL_PASS_REDIRTY) && (ref_field == i[5:0]);
+      end
+      for (i = 0; i < TRACKERS; i = i + 1) begin
+        place_sel[TRK_BASE+i] = (src == SCTL_SRC_RELOC) && !ref_field[5] &&
+            (ref_field[TRK_W-1:0] == i[TRK_W-1:0]);
+        place_sel[CAP_BASE+i] = (src == SCTL_SRC_RELOC) && ref_field[5] &&
+            (ref_field[TRK_W-1:0] == i[TRK_W-1:0]);
+      end
+      for (i = 0; i < BANKS; i = i + 1) begin
+        place_sel[ENTRY_BASE+i] = pass && (sub == SCTL_PASS_MNT_ENTRY) &&
+            (bank == i[MNT_BANK_W-1:0]);
+      end
+      place_sel[ROW_PLACE] = pass && (sub == SCTL_PASS_MNT_ROW);
+    end
+  endfunction
+
+  wire [PLACES-1:0] rd_sel = place_sel(
+      op_src == SCTL_SRC_REPLAY, op_src, op_sub, op_ref, op_ref[4:0], op_bank
+  );
+  wire rd_line = (op_src == SCTL_SRC_PASS) && (op_sub == SCTL_PASS_MNT_LINE);
 
   // STATE
-  reg [CNT_W-1:0] cnt_q        [0:PLACES-1];
-  reg [BANKS-1:0] excl_q       [0:PLACES-1];
+  reg [CNT_W-1:0] cnt_q[0:PLACES-1];
+  reg [BANKS-1:0] excl_q[0:PLACES-1];
   reg [LINES-1:0] line_valid_q;
-  reg [     31:0] line_tag_q   [ 0:LINES-1];
-  reg [CNT_W-1:0] line_cnt_q   [ 0:LINES-1];
-  reg [BANKS-1:0] line_excl_q  [ 0:LINES-1];
+  reg [31:0] line_tag_q[0:LINES-1];
+  reg [CNT_W-1:0] line_cnt_q[0:LINES-1];
+  reg [BANKS-1:0] line_excl_q[0:LINES-1];
 
   // S6 READ
   reg [CNT_W-1:0] rd_cnt;
@@ -125,61 +123,48 @@ module bslc_sctl_decide_limit #(
   always @* begin
     rd_cnt  = {CNT_W{1'b0}};
     rd_excl = {BANKS{1'b0}};
-    for (l = 0; l < LINES; l = l + 1) begin
-      rd_line_hit[l] = line_valid_q[l] && (line_tag_q[l] == op_tag);
+    for (r = 0; r < PLACES; r = r + 1) begin
+      rd_cnt  = rd_cnt | ({CNT_W{rd_sel[r]}} & cnt_q[r]);
+      rd_excl = rd_excl | ({BANKS{rd_sel[r]}} & excl_q[r]);
     end
-    // The places are read through a one-hot select, so that a reference
-    // past its own range, which cannot occur, reads zero.
-    if (op_kind == KIND_PLACE) begin
-      for (r = 0; r < PLACES; r = r + 1) begin
-        if (op_place == r[PLACE_W-1:0]) begin
-          rd_cnt  = cnt_q[r];
-          rd_excl = excl_q[r];
-        end
-      end
-    end else if (op_kind == KIND_LINE) begin
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (rd_line_hit[l]) begin
-          rd_cnt  = rd_cnt | line_cnt_q[l];
-          rd_excl = rd_excl | line_excl_q[l];
-        end
-      end
+    for (l = 0; l < LINES; l = l + 1) begin
+      rd_line_hit[l] = rd_line && line_valid_q[l] && (line_tag_q[l] == op_tag);
+      rd_cnt = rd_cnt | ({CNT_W{rd_line_hit[l]}} & line_cnt_q[l]);
+      rd_excl = rd_excl | ({BANKS{rd_line_hit[l]}} & line_excl_q[l]);
     end
   end
 
   assign excl_s6 = rd_excl;
 
   // S7 AND S8 COPIES
-  reg [  BANKS-1:0] excl_s7_q;
-  reg [        1:0] kind_s7_q;
-  reg [PLACE_W-1:0] place_s7_q;
-  reg [       31:0] tag_s7_q;
-  reg [  CNT_W-1:0] cnt_s7_q;
-  reg [        1:0] kind_s8_q;
-  reg [        1:0] src_s7_q;
-  reg [        1:0] src_s8_q;
-  reg [PLACE_W-1:0] place_s8_q;
-  reg [       31:0] tag_s8_q;
-  reg [  CNT_W-1:0] cnt_s8_q;
-  reg [  BANKS-1:0] excl_s8_q;
-  reg               limit_s8_q;
+  reg [     BANKS-1:0] excl_s7_q;
+  reg [     CNT_W-1:0] cnt_s7_q;
+  reg [     CNT_W-1:0] cnt_s8_q;
+  reg [     BANKS-1:0] excl_s8_q;
+  reg                  limit_s8_q;
+  reg [           1:0] src_s7_q;
+  reg [           2:0] sub_s7_q;
+  reg [           5:0] ref_s7_q;
+  reg [MNT_BANK_W-1:0] bank_s7_q;
+  reg [          31:0] tag_s7_q;
+  reg [           1:0] src_s8_q;
+  reg [           2:0] sub_s8_q;
+  reg [           5:0] ref_s8_q;
+  reg [MNT_BANK_W-1:0] bank_s8_q;
+  reg [          31:0] tag_s8_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       excl_s7_q  <= {BANKS{1'b0}};
       limit_s7   <= 1'b0;
-      kind_s7_q  <= KIND_NONE;
       cnt_s7_q   <= {CNT_W{1'b0}};
-      kind_s8_q  <= KIND_NONE;
       cnt_s8_q   <= {CNT_W{1'b0}};
       excl_s8_q  <= {BANKS{1'b0}};
       limit_s8_q <= 1'b0;
     end else begin
       excl_s7_q  <= rd_excl;
       limit_s7   <= (rd_cnt >= LIMIT);
-      kind_s7_q  <= op_kind;
       cnt_s7_q   <= rd_cnt;
-      kind_s8_q  <= kind_s7_q;
       cnt_s8_q   <= cnt_s7_q;
       excl_s8_q  <= excl_s7_q;
       limit_s8_q <= limit_s7;
@@ -187,12 +172,16 @@ module bslc_sctl_decide_limit #(
   end
 
   always @(posedge clk) begin
-    src_s7_q   <= op_src;
-    place_s7_q <= op_place;
-    tag_s7_q   <= op_tag;
-    src_s8_q   <= src_s7_q;
-    place_s8_q <= place_s7_q;
-    tag_s8_q   <= tag_s7_q;
+    src_s7_q  <= op_src;
+    sub_s7_q  <= op_sub;
+    ref_s7_q  <= op_ref;
+    bank_s7_q <= op_bank;
+    tag_s7_q  <= op_tag;
+    src_s8_q  <= src_s7_q;
+    sub_s8_q  <= sub_s7_q;
+    ref_s8_q  <= ref_s7_q;
+    bank_s8_q <= bank_s7_q;
+    tag_s8_q  <= tag_s7_q;
   end
 
   assign limit_s8 = limit_s8_q;
@@ -212,11 +201,11 @@ module bslc_sctl_decide_limit #(
   wire [BANKS-1:0] excl_new = upd_err ? (excl_s8_q | excl_add) : {BANKS{1'b0}};
 
   // A demand takes its place when it is pushed into the retry FIFO.
-  wire is_retry = (src_s8_q == SCTL_SRC_DEMAND) || (src_s8_q == SCTL_SRC_REPLAY);
-  wire [PLACE_W-1:0] upd_place = is_retry ?
-      RETRY_AT + {{(PLACE_W - 5) {1'b0}}, retry_slot_s8} : place_s8_q;
-  wire upd_place_we = valid_s8 && ((kind_s8_q == KIND_PLACE) ||
-      ((src_s8_q == SCTL_SRC_DEMAND) && (upd_err || upd_wait)));
+  wire upd_retry = (src_s8_q == SCTL_SRC_REPLAY) ||
+      ((src_s8_q == SCTL_SRC_DEMAND) && (upd_err || upd_wait));
+  wire [PLACES-1:0] upd_sel = {PLACES{valid_s8}} & place_sel(
+      upd_retry, src_s8_q, sub_s8_q, ref_s8_q, retry_slot_s8, bank_s8_q
+  );
 
   // A line that is not found takes the lowest free place. The queue of the
   // address walk holds at most LINES lines, so one is always free.
@@ -235,7 +224,7 @@ module bslc_sctl_decide_limit #(
     end
   end
 
-  wire upd_line = valid_s8 && (kind_s8_q == KIND_LINE);
+  wire upd_line = valid_s8 && (src_s8_q == SCTL_SRC_PASS) && (sub_s8_q == SCTL_PASS_MNT_LINE);
   wire [LINES-1:0] upd_line_vec = upd_line_found ? upd_line_hit :
       (upd_err ? upd_line_free : {LINES{1'b0}});
 
@@ -252,9 +241,11 @@ module bslc_sctl_decide_limit #(
         line_excl_q[l] <= {BANKS{1'b0}};
       end
     end else begin
-      if (upd_place_we && (upd_place <= LAST_AT)) begin
-        cnt_q[upd_place]  <= cnt_new;
-        excl_q[upd_place] <= excl_new;
+      for (p = 0; p < PLACES; p = p + 1) begin
+        if (upd_sel[p]) begin
+          cnt_q[p]  <= cnt_new;
+          excl_q[p] <= excl_new;
+        end
       end
       for (l = 0; l < LINES; l = l + 1) begin
         if (upd_line && upd_line_vec[l]) begin
