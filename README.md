@@ -188,7 +188,7 @@ misses.
 |---|---|---|---|
 | Whole design, skewed build | no negative slack on the ideal-clock path reports | not met: -2.2 ps with 17 endpoints below zero (total -22.8 ps), 1,391,139 cells (298,550 registers), all from the S7 op into the S8 data-op record of the decision. The best figure so far, from -84 ps | `make synth` |
 | Whole design, decoupled build | as above | not met: -86.9 ps with 58 endpoints below zero (total -2,526 ps), 1,475,950 cells (276,172 registers). Worst from a writeback-tracker release through the S0 op choice into the first IDF stage, then from the tag RAM output into the write enables of the decoupled commit (-74 ps). The best figure so far, from -267 ps | `make synth-decoupled` |
-| One skewed slice at 128 KiB | as above | met: +72.7 ps, no endpoint below zero, 312,042 cells (65,620 registers) | `make synth-slice` |
+| One skewed slice at 128 KiB | as above | met on 5f5f6bd: +58.0 ps, no endpoint below zero, 332,741 cells (70,588 registers), against +72.7 ps and 312,042 cells (65,620 registers) before the tag repeat limit. The worst endpoints are the data-op records of the decision, and none of the 400 worst passes through the repair unit | `make synth-slice` |
 | One decoupled slice at 128 KiB | as above | not met: -100.5 ps with 2 endpoints below zero, both in the holder generation of the decoupled commit record, 351,938 cells (67,359 registers). The reverse-pointer write (-3,595 ps on 1b00765) now goes through the RAM wrapper's write stage and is not among the 400 worst endpoints | `make synth-slice-decoupled` |
 | Layout of one skewed slice at 128 KiB, both corners | every net routed, no router violation, setup and hold met at WC and BC | met: no router violation; WC setup +513.9 ps and hold +45.8 ps, BC setup +1,320.8 ps and hold +8.7 ps | `make pnr` |
 | Layout of one decoupled slice at 128 KiB, both corners | as above | met: no router violation; WC setup +483.5 ps and hold +26.7 ps, BC setup +1,349.2 ps and hold +1.7 ps | `make pnr-decoupled` |
