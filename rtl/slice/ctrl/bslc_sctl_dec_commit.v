@@ -1,6 +1,7 @@
 // Decoupled S8 commit record: the registered S7 decision and its late drops.
 module bslc_sctl_dec_commit #(
     parameter ROW_W  = 10,
+    parameter MSHRS  = 64,
     parameter DENT_W = 14
 ) (
     input clk,
@@ -26,15 +27,34 @@ module bslc_sctl_dec_commit #(
     // S7 decision
     input        lk_act_retry_s7,
     input        lk_act_squash_s7,
-    input [ 2:0] lk_hold_kind_s7,
-    input [10:0] lk_hold_idx_s7,
-    input [ 1:0] lk_hold_gen_s7,
     input [ 4:0] lk_retry_slot_s7,
     input        lk_ev_hit_s7,
     input        lk_ev_miss_s7,
 
-    // tag writes and their rows
-    input [        23:0] lk_op_we_s7,
+    // holder choice and the candidates it picks from
+    input [       6:0] lk_hold_sel_s7,
+    input [       4:0] lk_entry_slot_s7,
+    input [       1:0] lk_entry_gen_s7,
+    input [       5:0] lk_line_holder_s7,
+    input [       5:0] lk_loc_holder_s7,
+    input [       5:0] lk_wbt_holder_s7,
+    input [       1:0] lk_wbt_gen_s7,
+    input [       4:0] lk_trk_line_holder_s7,
+    input [       4:0] lk_trk_loc_holder_s7,
+    input [      10:0] lk_stop_row_s7,
+    input [MSHRS*2-1:0] mshr_gen,
+    input [     2*24-1:0] trk_gen,
+
+    // write-enable choice and the bank vectors it picks from
+    input [ 5:0] lk_we_sel_s7,
+    input [23:0] lk_own_vec_s7,
+    input [23:0] lk_owner_vec_s7,
+    input [23:0] lk_hit_vec_s7,
+    input [23:0] lk_mnt_vec_s7,
+    input [23:0] lk_move_vec_s7,
+    input [23:0] lk_pick_vec_s7,
+
+    // tag entries and their rows
     input [   24*53-1:0] lk_bank_entry_s7,
     input [24*ROW_W-1:0] lk_bank_rows_s7,
     input [        23:0] lk_alt_vec_s7,
@@ -78,7 +98,6 @@ module bslc_sctl_dec_commit #(
     input              lk_move_ok_s7,
     input              lk_move_dirty_s7,
     input              lk_trk_write_s7,
-    input [       4:0] lk_trk_write_idx_s7,
 
     // data-entry lock of the S8 hit
     input        dlock_hit_s8,
@@ -141,7 +160,7 @@ module bslc_sctl_dec_commit #(
     output     [   ROW_W-1:0] sctl_move_row_s8,
     output reg                sctl_move_dirty_s8,
     output                    sctl_trk_write_s8,
-    output reg [         4:0] sctl_trk_write_idx_s8,
+    output     [         4:0] sctl_trk_write_idx_s8,
     output                    sctl_rp_we_s8,
     output reg [  DENT_W-1:0] sctl_rp_waddr_s8,
     output reg [        15:0] sctl_rp_wdata_s8
@@ -155,6 +174,7 @@ module bslc_sctl_dec_commit #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BANKS = SCTL_DEC_BANKS;
+  localparam TRACKERS = SCTL_DEC_TRACKERS;
   localparam TE_W = BSLC_TE_W_DEC;
 
   integer             b;
@@ -173,9 +193,6 @@ module bslc_sctl_dec_commit #(
   wire lk_held_data = lk_held_mshr || lk_move_s7 || lk_evict_s7 || lk_data_pass_s7;
   wire lk_q1_use = lk_commit && lk_q1_valid_s7;
   wire lk_q2_use = lk_commit && lk_q2_valid_s7;
-  wire lk_q2_dop = lk_q2_use && lk_q2_s7[SCTL_Q_DOP_BIT];
-  wire lk_wbt_use = (lk_q1_use && lk_q1_s7[SCTL_Q_LOCK_BIT]) ||
-      (lk_q2_use && lk_q2_s7[SCTL_Q_LOCK_BIT]);
 
   // DECISION REGISTERS
   // The decision and the replay flag are registered apart. An op that read
@@ -185,7 +202,7 @@ module bslc_sctl_dec_commit #(
   reg [1:0] dc_act_q;
   reg dc_ev_hit_q;
   reg dc_ev_miss_q;
-  reg [BANKS-1:0] dc_op_we_q;
+  reg [SCTL_DEC_WSEL_W-1:0] dc_we_sel_q;
   reg dc_we_commit_q;
   reg [BANKS-1:0] dc_err_q;
   reg [BANKS-1:0] dc_alt_q;
@@ -197,13 +214,10 @@ module bslc_sctl_dec_commit #(
   reg dc_replay_src_q;
   reg dc_retry_q;
   reg dc_commit_q;
-  reg [2:0] dc_hold_kind_q;
+  reg [SCTL_DEC_HSEL_W-1:0] dc_hold_sel_q;
   reg dc_poison_clear_q;
   reg dc_held_mshr_q;
   reg dc_held_data_q;
-  reg dc_mshr_used_q;
-  reg dc_wbt_used_q;
-  reg [1:0] dc_dop_used_q;
   reg dc_capture_q;
   reg dc_move_q;
   reg dc_move_ok_q;
@@ -224,7 +238,7 @@ module bslc_sctl_dec_commit #(
       dc_act_q          <= SCTL_ACT_COMMIT;
       dc_ev_hit_q       <= 1'b0;
       dc_ev_miss_q      <= 1'b0;
-      dc_op_we_q        <= {BANKS{1'b0}};
+      dc_we_sel_q       <= {SCTL_DEC_WSEL_W{1'b0}};
       dc_we_commit_q    <= 1'b0;
       dc_err_q          <= {BANKS{1'b0}};
       dc_alt_q          <= {BANKS{1'b0}};
@@ -236,13 +250,10 @@ module bslc_sctl_dec_commit #(
       dc_replay_src_q   <= 1'b0;
       dc_retry_q        <= 1'b0;
       dc_commit_q       <= 1'b0;
-      dc_hold_kind_q    <= SCTL_HOLD_NONE;
+      dc_hold_sel_q     <= {SCTL_DEC_HSEL_W{1'b0}};
       dc_poison_clear_q <= 1'b0;
       dc_held_mshr_q    <= 1'b0;
       dc_held_data_q    <= 1'b0;
-      dc_mshr_used_q    <= 1'b0;
-      dc_wbt_used_q     <= 1'b0;
-      dc_dop_used_q     <= 2'd0;
       dc_capture_q      <= 1'b0;
       dc_move_q         <= 1'b0;
       dc_move_ok_q      <= 1'b0;
@@ -262,7 +273,7 @@ module bslc_sctl_dec_commit #(
           lk_act_retry_s7 ? SCTL_ACT_RETRY : SCTL_ACT_COMMIT;
       dc_ev_hit_q <= lk_valid_s7 && lk_commit && lk_ev_hit_s7;
       dc_ev_miss_q <= lk_valid_s7 && lk_commit && lk_ev_miss_s7;
-      dc_op_we_q <= lk_valid_s7 ? lk_op_we_s7 : {BANKS{1'b0}};
+      dc_we_sel_q <= lk_valid_s7 ? lk_we_sel_s7 : {SCTL_DEC_WSEL_W{1'b0}};
       dc_we_commit_q <= lk_valid_s7 && lk_commit;
       dc_err_q <= lk_valid_s7 ? lk_ecc_err : {BANKS{1'b0}};
       dc_alt_q <= lk_alt_vec_s7;
@@ -274,13 +285,10 @@ module bslc_sctl_dec_commit #(
       dc_replay_src_q <= lk_replay_s7;
       dc_retry_q <= lk_act_retry_s7;
       dc_commit_q <= lk_commit;
-      dc_hold_kind_q <= lk_hold_kind_s7;
+      dc_hold_sel_q <= lk_hold_sel_s7;
       dc_poison_clear_q <= lk_valid_s7 && lk_commit && lk_poison_clear_s7;
       dc_held_mshr_q <= lk_held_mshr;
       dc_held_data_q <= lk_held_data;
-      dc_mshr_used_q <= lk_commit && lk_mshr_alloc_s7;
-      dc_wbt_used_q <= lk_wbt_use;
-      dc_dop_used_q <= {1'b0, lk_q1_use} + {1'b0, lk_q2_dop};
       dc_capture_q <= lk_capture_s7;
       dc_move_q <= lk_move_s7;
       dc_move_ok_q <= lk_move_ok_s7;
@@ -302,8 +310,21 @@ module bslc_sctl_dec_commit #(
   reg [    BANKS*5-1:0] dc_owner_q;
   reg [      ROW_W-1:0] dc_alt_row_q;
   reg [            3:0] dc_part_q;
-  reg [           10:0] dc_hold_idx_q;
-  reg [            1:0] dc_hold_gen_q;
+  reg [            4:0] dc_entry_slot_q;
+  reg [            1:0] dc_entry_gen_q;
+  reg [            5:0] dc_line_holder_q;
+  reg [            5:0] dc_loc_holder_q;
+  reg [            5:0] dc_wbt_holder_q;
+  reg [            1:0] dc_wbt_gen_q;
+  reg [            4:0] dc_trk_line_holder_q;
+  reg [            4:0] dc_trk_loc_holder_q;
+  reg [           10:0] dc_stop_row_q;
+  reg [      BANKS-1:0] dc_own_vec_q;
+  reg [      BANKS-1:0] dc_owner_vec_q;
+  reg [      BANKS-1:0] dc_hit_vec_q;
+  reg [      BANKS-1:0] dc_mnt_vec_q;
+  reg [      BANKS-1:0] dc_move_vec_q;
+  reg [      BANKS-1:0] dc_pick_vec_q;
 
   always @(posedge clk) begin
     sctl_req_s8 <= lk_req_s7;
@@ -314,8 +335,21 @@ module bslc_sctl_dec_commit #(
     dc_owner_q <= lk_owner_s7;
     dc_alt_row_q <= lk_alt_row_s7;
     dc_part_q <= lk_part_s7;
-    dc_hold_idx_q <= lk_hold_idx_s7;
-    dc_hold_gen_q <= lk_hold_gen_s7;
+    dc_entry_slot_q <= lk_entry_slot_s7;
+    dc_entry_gen_q <= lk_entry_gen_s7;
+    dc_line_holder_q <= lk_line_holder_s7;
+    dc_loc_holder_q <= lk_loc_holder_s7;
+    dc_wbt_holder_q <= lk_wbt_holder_s7;
+    dc_wbt_gen_q <= lk_wbt_gen_s7;
+    dc_trk_line_holder_q <= lk_trk_line_holder_s7;
+    dc_trk_loc_holder_q <= lk_trk_loc_holder_s7;
+    dc_stop_row_q <= lk_stop_row_s7;
+    dc_own_vec_q <= lk_own_vec_s7;
+    dc_owner_vec_q <= lk_owner_vec_s7;
+    dc_hit_vec_q <= lk_hit_vec_s7;
+    dc_mnt_vec_q <= lk_mnt_vec_s7;
+    dc_move_vec_q <= lk_move_vec_s7;
+    dc_pick_vec_q <= lk_pick_vec_s7;
     sctl_mshr_idx_s8 <= lk_mshr_idx_s7;
     sctl_mshr_bank_s8 <= lk_pick_bank_s7;
     sctl_mshr_row_s8 <= lk_pick_row_s7;
@@ -329,7 +363,6 @@ module bslc_sctl_dec_commit #(
     sctl_poison_vec_s8 <= lk_poison_match_s7;
     sctl_cap_vec_s8 <= lk_cap_vec_s7;
     sctl_move_dirty_s8 <= lk_move_dirty_s7;
-    sctl_trk_write_idx_s8 <= lk_trk_write_idx_s7;
     sctl_rp_waddr_s8 <= lk_rp_waddr_s7;
     sctl_rp_wdata_s8 <= lk_rp_wdata_s7;
     for (b = 0; b < BANKS; b = b + 1) begin
@@ -343,6 +376,50 @@ module bslc_sctl_dec_commit #(
     end
   end
 
+  // RESOURCES USED
+  // Worked out from the registered queue entries, off the decision chain.
+  wire dc_wbt_used = (dc_q1_use_q && sctl_q1_s8[SCTL_Q_LOCK_BIT]) ||
+      (dc_q2_use_q && sctl_q2_s8[SCTL_Q_LOCK_BIT]);
+  wire [1:0] dc_dop_used = {1'b0, dc_q1_use_q} +
+      {1'b0, dc_q2_use_q && sctl_q2_s8[SCTL_Q_DOP_BIT]};
+
+  // HOLDER
+  // The MSHR and tracker generations are read here by the registered index,
+  // and they equal what a read at S7 gave. An MSHR seen holding at S6 is not
+  // picked as free before S7 shows its release, so it is taken again at the
+  // S8 of a later op. A row capture starts only while every tracker is free
+  // and takes eight stages, so no tracker seen holding at S6 is taken again
+  // by S8.
+  localparam TRK_SLOTS = 32;
+  wire [2*TRK_SLOTS-1:0] dc_trk_gen_pad = {{(2 * (TRK_SLOTS - TRACKERS)) {1'b0}}, trk_gen};
+  wire dc_sel_entry = dc_hold_sel_q[SCTL_DEC_HSEL_ENTRY];
+  wire dc_sel_line = dc_hold_sel_q[SCTL_DEC_HSEL_LINE];
+  wire dc_sel_wbt = dc_hold_sel_q[SCTL_DEC_HSEL_WBT];
+  wire dc_sel_trk_line = dc_hold_sel_q[SCTL_DEC_HSEL_TRK_LINE];
+  wire dc_sel_loc = dc_hold_sel_q[SCTL_DEC_HSEL_LOC];
+  wire dc_sel_trk_loc = dc_hold_sel_q[SCTL_DEC_HSEL_TRK_LOC];
+  wire dc_sel_row = dc_hold_sel_q[SCTL_DEC_HSEL_ROW];
+  wire dc_sel_mshr = dc_sel_line || dc_sel_loc;
+  wire [5:0] dc_mshr_holder = dc_sel_line ? dc_line_holder_q : dc_loc_holder_q;
+
+  wire [SCTL_HOLD_KIND_W-1:0] dc_hold_kind = ({SCTL_HOLD_KIND_W{dc_sel_entry}} & SCTL_HOLD_ENTRY) |
+      ({SCTL_HOLD_KIND_W{dc_sel_mshr}} & SCTL_HOLD_MSHR) |
+      ({SCTL_HOLD_KIND_W{dc_sel_wbt}} & SCTL_HOLD_WBT) |
+      ({SCTL_HOLD_KIND_W{dc_sel_trk_line}} & SCTL_HOLD_TRK_LINE) |
+      ({SCTL_HOLD_KIND_W{dc_sel_trk_loc}} & SCTL_HOLD_TRK_FREE) |
+      ({SCTL_HOLD_KIND_W{dc_sel_row}} & SCTL_HOLD_ROW);
+  wire [SCTL_HOLD_IDX_W-1:0] dc_hold_idx = ({SCTL_HOLD_IDX_W{dc_sel_entry}} & {6'd0, dc_entry_slot_q}) |
+      ({SCTL_HOLD_IDX_W{dc_sel_mshr}} & {5'd0, dc_mshr_holder}) |
+      ({SCTL_HOLD_IDX_W{dc_sel_wbt}} & {5'd0, dc_wbt_holder_q}) |
+      ({SCTL_HOLD_IDX_W{dc_sel_trk_line}} & {6'd0, dc_trk_line_holder_q}) |
+      ({SCTL_HOLD_IDX_W{dc_sel_trk_loc}} & {6'd0, dc_trk_loc_holder_q}) |
+      ({SCTL_HOLD_IDX_W{dc_sel_row}} & dc_stop_row_q);
+  wire [SCTL_GEN_W-1:0] dc_hold_gen = ({SCTL_GEN_W{dc_sel_entry}} & dc_entry_gen_q) |
+      ({SCTL_GEN_W{dc_sel_mshr}} & mshr_gen[2*dc_mshr_holder+:2]) |
+      ({SCTL_GEN_W{dc_sel_wbt}} & dc_wbt_gen_q) |
+      ({SCTL_GEN_W{dc_sel_trk_line}} & dc_trk_gen_pad[2*dc_trk_line_holder_q+:2]) |
+      ({SCTL_GEN_W{dc_sel_trk_loc}} & dc_trk_gen_pad[2*dc_trk_loc_holder_q+:2]);
+
   // S8 ACTIONS
   // A hit whose data entry turned out held at S7 is dropped here as a retry
   // with that holder, the same way as a replay after a tag error.
@@ -353,10 +430,17 @@ module bslc_sctl_dec_commit #(
   assign sctl_act_s8 = dc_drop ? SCTL_ACT_RETRY : dc_act_q;
   assign sctl_ev_hit_s8 = dc_keep && dc_ev_hit_q;
   assign sctl_ev_miss_s8 = dc_keep && dc_ev_miss_q;
-  // The write enables and the commit are registered apart, so the decision
-  // chain does not end in the AND of the two.
+  // The decision registers which bank vector is written, and the vectors are
+  // registered beside it, so no enable is built from the tag register
+  // through the compare and the decision in one cycle.
+  wire [BANKS-1:0] dc_op_we = ({BANKS{dc_we_sel_q[SCTL_DEC_WSEL_OWN]}} & dc_own_vec_q) |
+      ({BANKS{dc_we_sel_q[SCTL_DEC_WSEL_OWNER]}} & dc_owner_vec_q) |
+      ({BANKS{dc_we_sel_q[SCTL_DEC_WSEL_HIT]}} & dc_hit_vec_q) |
+      ({BANKS{dc_we_sel_q[SCTL_DEC_WSEL_MNT]}} & dc_mnt_vec_q) |
+      ({BANKS{dc_we_sel_q[SCTL_DEC_WSEL_MOVE]}} & dc_move_vec_q) |
+      ({BANKS{dc_we_sel_q[SCTL_DEC_WSEL_PICK]}} & dc_pick_vec_q);
   wire dc_we_keep = dc_we_commit_q && !dc_drop;
-  assign sctl_tag_we_s8 = (dc_op_we_q & {BANKS{dc_we_keep}}) | dc_err_q;
+  assign sctl_tag_we_s8 = (dc_op_we & {BANKS{dc_we_keep}}) | dc_err_q;
   assign sctl_mshr_alloc_s8 = dc_keep && dc_mshr_alloc_q;
   assign sctl_pass_release_s8 = dc_keep && dc_pass_release_q;
   assign sctl_pass_again_s8 = (dc_replay_q && dc_pass_q) || (dc_keep && dc_pass_wait_q);
@@ -369,14 +453,14 @@ module bslc_sctl_dec_commit #(
   assign sctl_retry_push_s8 = (dc_demand_q || dc_replay_src_q) && (dc_retry_q || dc_drop);
   assign sctl_retry_new_s8 = dc_demand_q && (dc_retry_q || dc_drop);
   assign sctl_hold_kind_s8    = dc_replay_q ? SCTL_HOLD_NONE : dc_late ? dlock_kind_s8 :
-      dc_hold_kind_q;
-  assign sctl_hold_idx_s8 = dc_late ? dlock_idx_s8 : dc_hold_idx_q;
-  assign sctl_hold_gen_s8 = dc_late ? dlock_gen_s8 : dc_hold_gen_q;
+      dc_hold_kind;
+  assign sctl_hold_idx_s8 = dc_late ? dlock_idx_s8 : dc_hold_idx;
+  assign sctl_hold_gen_s8 = dc_late ? dlock_gen_s8 : dc_hold_gen;
   assign sctl_retry_leave_s8 = dc_keep && dc_replay_src_q && dc_commit_q;
   assign sctl_poison_clear_s8 = dc_keep && dc_poison_clear_q;
-  assign sctl_mshr_ret_s8 = dc_held_mshr_q && !(dc_keep && dc_mshr_used_q);
-  assign sctl_wbt_ret_s8 = dc_held_data_q && !(dc_keep && dc_wbt_used_q);
-  assign sctl_dop_ret_s8 = !dc_held_data_q ? 2'd0 : dc_drop ? 2'd2 : (2'd2 - dc_dop_used_q);
+  assign sctl_mshr_ret_s8 = dc_held_mshr_q && !(dc_keep && dc_mshr_alloc_q);
+  assign sctl_wbt_ret_s8 = dc_held_data_q && !(dc_keep && dc_wbt_used);
+  assign sctl_dop_ret_s8 = !dc_held_data_q ? 2'd0 : dc_drop ? 2'd2 : (2'd2 - dc_dop_used);
   assign sctl_retry_ret_s8    = dc_keep &&
       ((dc_demand_q && !dc_retry_q) || (dc_replay_src_q && dc_commit_q));
   assign sctl_cap_commit_s8 = dc_keep && dc_capture_q && !dc_cap_abandon_q;
@@ -387,6 +471,7 @@ module bslc_sctl_dec_commit #(
   assign sctl_move_bank_s8 = sctl_mshr_bank_s8;
   assign sctl_move_row_s8 = sctl_mshr_row_s8;
   assign sctl_trk_write_s8 = dc_keep && dc_trk_write_q;
+  assign sctl_trk_write_idx_s8 = dc_trk_line_holder_q;
   assign sctl_rp_we_s8 = dc_keep && dc_rp_we_q;
   assign draw_take_s8 = dc_keep && dc_draw_use_q;
 

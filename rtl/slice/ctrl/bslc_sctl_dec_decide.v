@@ -329,15 +329,10 @@ module bslc_sctl_dec_decide #(
     end
   end
 
-  // The generation of every holder is read out before the decision picks
-  // one, so that the late choice selects two bits and not a holder index.
-  // Padded to the 32 values of a tracker number.
-  wire [2*32-1:0] lk_trk_gen_pad = {{(2 * (32 - TRACKERS)) {1'b0}}, trk_gen};
-  wire [1:0] lk_line_gen = mshr_gen[2*lk_line_holder+:2];
-  wire [1:0] lk_loc_gen = mshr_gen[2*lk_loc_holder+:2];
+  // A writeback tracker can be freed and taken again within two cycles, so
+  // its generation is read here and registered. The commit record reads the
+  // other holders' generations at S8.
   wire [1:0] lk_wbt_gen = wbt_gen[2*lk_wbt_holder+:2];
-  wire [1:0] lk_trk_line_gen = lk_trk_gen_pad[2*lk_trk_line_holder+:2];
-  wire [1:0] lk_trk_loc_gen = lk_trk_gen_pad[2*lk_trk_loc_holder+:2];
 
   wire lk_line_locked = |mshr_line_match_s7;
   wire lk_wbt_locked = |wbt_match_s7;
@@ -405,12 +400,10 @@ module bslc_sctl_dec_decide #(
   // DECISION CHAIN
   wire lk_act_retry;
   wire lk_act_squash;
-  wire [SCTL_HOLD_KIND_W-1:0] lk_hold_kind;
-  wire [SCTL_HOLD_IDX_W-1:0] lk_hold_idx;
-  wire [1:0] lk_hold_gen;
+  wire [SCTL_DEC_HSEL_W-1:0] lk_hold_sel;
   wire lk_ev_hit;
   wire lk_ev_miss;
-  wire [BANKS-1:0] lk_op_we;
+  wire [SCTL_DEC_WSEL_W-1:0] lk_we_sel;
   wire lk_mshr_alloc;
   wire lk_mshr_install;
   wire lk_mshr_evict;
@@ -473,13 +466,11 @@ module bslc_sctl_dec_decide #(
       .loss                   (loss),
       .lk_ent                 (lk_ent),
       .lk_hit                 (lk_hit),
-      .lk_hit_vec             (lk_hit_vec),
       .lk_hit_ent             (lk_hit_ent),
       .lk_fill_any            (lk_fill_any),
       .lk_use_own             (lk_use_own),
       .lk_vic_any             (lk_vic_any),
       .lk_vic_held            (lk_vic_held),
-      .lk_vic_vec             (lk_vic_vec),
       .lk_any_unlocked        (lk_any_unlocked),
       .lk_pick_vec            (lk_pick_vec),
       .lk_pick_row            (lk_pick_row),
@@ -488,15 +479,10 @@ module bslc_sctl_dec_decide #(
       .lk_rp_double           (lk_rp_double),
       .lk_owner_vec           (lk_owner_vec),
       .lk_owner_dirty         (lk_owner_dirty),
-      .lk_own_vec             (lk_own_vec),
       .lk_own_ok              (lk_own_ok),
       .lk_own_fields          (lk_own_fields),
       .lk_cap_vec             (lk_cap_vec),
-      .lk_line_holder         (lk_line_holder),
-      .lk_loc_holder          (lk_loc_holder),
-      .lk_wbt_holder          (lk_wbt_holder),
       .lk_trk_line_holder     (lk_trk_line_holder),
-      .lk_trk_loc_holder      (lk_trk_loc_holder),
       .lk_line_locked         (lk_line_locked),
       .lk_wbt_locked          (lk_wbt_locked),
       .lk_trk_locked          (lk_trk_locked),
@@ -509,35 +495,24 @@ module bslc_sctl_dec_decide #(
       .dent_held_s7           (dent_held_s7),
       .dopq_lock_s7           (dopq_lock_s7),
       .retry_match_s7         (retry_match_s7),
-      .retry_match_slot_s7    (retry_match_slot_s7),
-      .retry_match_gen_s7     (retry_match_gen_s7),
       .retry_behind_waiting_s7(retry_behind_waiting_s7),
-      .lk_line_gen            (lk_line_gen),
-      .lk_loc_gen             (lk_loc_gen),
-      .lk_wbt_gen             (lk_wbt_gen),
-      .lk_trk_line_gen        (lk_trk_line_gen),
-      .lk_trk_loc_gen         (lk_trk_loc_gen),
       .mshr_free_idx          (mshr_free_idx),
       .trk_dirty              (trk_dirty),
       .trk_dent               (trk_dent),
-      .stop_row_s7            (stop_row_s7),
       .draw_valid_s7          (draw_valid_s7),
       .draw_dent_s7           (draw_dent_s7),
       .draw_seq_s7            (draw_seq_s7),
       .mn_again               (mn_again),
-      .mn_we                  (mn_we),
       .mn_entry               (mn_entry),
       .mn_q1_valid            (mn_q1_valid),
       .mn_q1                  (mn_q1),
       .mn_poison_clear        (mn_poison_clear),
       .lk_act_retry           (lk_act_retry),
       .lk_act_squash          (lk_act_squash),
-      .lk_hold_kind           (lk_hold_kind),
-      .lk_hold_idx            (lk_hold_idx),
-      .lk_hold_gen            (lk_hold_gen),
+      .lk_hold_sel            (lk_hold_sel),
       .lk_ev_hit              (lk_ev_hit),
       .lk_ev_miss             (lk_ev_miss),
-      .lk_op_we               (lk_op_we),
+      .lk_we_sel              (lk_we_sel),
       .lk_mshr_alloc          (lk_mshr_alloc),
       .lk_mshr_install        (lk_mshr_install),
       .lk_mshr_evict          (lk_mshr_evict),
@@ -659,6 +634,7 @@ module bslc_sctl_dec_decide #(
 
   bslc_sctl_dec_commit #(
       .ROW_W (ROW_W),
+      .MSHRS (MSHRS),
       .DENT_W(DENT_W)
   ) u_commit (
       .clk                   (clk),
@@ -678,13 +654,28 @@ module bslc_sctl_dec_decide #(
       .lk_part_s7            (lk_part),
       .lk_act_retry_s7       (lk_act_retry),
       .lk_act_squash_s7      (lk_act_squash),
-      .lk_hold_kind_s7       (lk_hold_kind),
-      .lk_hold_idx_s7        (lk_hold_idx),
-      .lk_hold_gen_s7        (lk_hold_gen),
+      .lk_hold_sel_s7        (lk_hold_sel),
+      .lk_entry_slot_s7      (retry_match_slot_s7),
+      .lk_entry_gen_s7       (retry_match_gen_s7),
+      .lk_line_holder_s7     (lk_line_holder),
+      .lk_loc_holder_s7      (lk_loc_holder),
+      .lk_wbt_holder_s7      (lk_wbt_holder),
+      .lk_wbt_gen_s7         (lk_wbt_gen),
+      .lk_trk_line_holder_s7 (lk_trk_line_holder),
+      .lk_trk_loc_holder_s7  (lk_trk_loc_holder),
+      .lk_stop_row_s7        (stop_row_s7),
+      .mshr_gen              (mshr_gen),
+      .trk_gen               (trk_gen),
       .lk_retry_slot_s7      ((lk_src == SCTL_SRC_REPLAY) ? lk_ref[4:0] : retry_free_slot),
       .lk_ev_hit_s7          (lk_ev_hit),
       .lk_ev_miss_s7         (lk_ev_miss),
-      .lk_op_we_s7           (lk_op_we),
+      .lk_we_sel_s7          (lk_we_sel),
+      .lk_own_vec_s7         (lk_own_vec),
+      .lk_owner_vec_s7       (lk_owner_vec),
+      .lk_hit_vec_s7         (lk_hit_vec),
+      .lk_mnt_vec_s7         (mn_we),
+      .lk_move_vec_s7        (lk_vic_vec | lk_trk_vec),
+      .lk_pick_vec_s7        (lk_pick_vec),
       .lk_bank_entry_s7      (lk_bank_entry),
       .lk_bank_rows_s7       (lk_bank_rows),
       .lk_alt_vec_s7         (lk_alt_vec),
@@ -722,7 +713,6 @@ module bslc_sctl_dec_decide #(
       .lk_move_ok_s7         (lk_move_ok),
       .lk_move_dirty_s7      (lk_move_dirty),
       .lk_trk_write_s7       (lk_trk_write),
-      .lk_trk_write_idx_s7   (lk_trk_line_holder),
       .dlock_hit_s8          (dlock_hit_s8),
       .dlock_kind_s8         (dlock_kind_s8),
       .dlock_idx_s8          (dlock_idx_s8),

@@ -29,13 +29,11 @@ module bslc_sctl_dec_decide_chain #(
     // tag check
     input [24*53-1:0] lk_ent,
     input             lk_hit,
-    input [     23:0] lk_hit_vec,
     input [     52:0] lk_hit_ent,
     input             lk_fill_any,
     input             lk_use_own,
     input             lk_vic_any,
     input             lk_vic_held,
-    input [     23:0] lk_vic_vec,
     input             lk_any_unlocked,
     input [     23:0] lk_pick_vec,
     input [ROW_W-1:0] lk_pick_row,
@@ -47,17 +45,12 @@ module bslc_sctl_dec_decide_chain #(
     input             lk_rp_double,
     input [     23:0] lk_owner_vec,
     input             lk_owner_dirty,
-    input [     23:0] lk_own_vec,
     input             lk_own_ok,
     input [     38:0] lk_own_fields,
     input [     23:0] lk_cap_vec,
 
     // holders and locks
-    input [5:0] lk_line_holder,
-    input [5:0] lk_loc_holder,
-    input [5:0] lk_wbt_holder,
     input [4:0] lk_trk_line_holder,
-    input [4:0] lk_trk_loc_holder,
     input       lk_line_locked,
     input       lk_wbt_locked,
     input       lk_trk_locked,
@@ -70,18 +63,10 @@ module bslc_sctl_dec_decide_chain #(
     input [23:0] dent_held_s7,
     input        dopq_lock_s7,
     input        retry_match_s7,
-    input [ 4:0] retry_match_slot_s7,
-    input [ 1:0] retry_match_gen_s7,
     input        retry_behind_waiting_s7,
-    input [        1:0] lk_line_gen,
-    input [        1:0] lk_loc_gen,
-    input [        1:0] lk_wbt_gen,
-    input [        1:0] lk_trk_line_gen,
-    input [        1:0] lk_trk_loc_gen,
     input [        5:0] mshr_free_idx,
     input [       23:0] trk_dirty,
     input [24*DENT_W-1:0] trk_dent,
-    input [       10:0] stop_row_s7,
 
     // data-entry draw
     input              draw_valid_s7,
@@ -90,7 +75,6 @@ module bslc_sctl_dec_decide_chain #(
 
     // maintenance and redirty decision
     input              mn_again,
-    input [      23:0] mn_we,
     input [24*53-1:0]  mn_entry,
     input              mn_q1_valid,
     input [     101:0] mn_q1,
@@ -99,12 +83,10 @@ module bslc_sctl_dec_decide_chain #(
     // decision
     output reg             lk_act_retry,
     output reg             lk_act_squash,
-    output reg [      2:0] lk_hold_kind,
-    output reg [     10:0] lk_hold_idx,
-    output reg [      1:0] lk_hold_gen,
+    output reg [      6:0] lk_hold_sel,
     output reg             lk_ev_hit,
     output reg             lk_ev_miss,
-    output reg [     23:0] lk_op_we,
+    output reg [      5:0] lk_we_sel,
     output reg             lk_mshr_alloc,
     output reg             lk_mshr_install,
     output reg             lk_mshr_evict,
@@ -301,12 +283,10 @@ module bslc_sctl_dec_decide_chain #(
     lk_fill_reach   = 1'b0;
     lk_act_retry    = 1'b0;
     lk_act_squash   = 1'b0;
-    lk_hold_kind    = SCTL_HOLD_NONE;
-    lk_hold_idx     = {SCTL_HOLD_IDX_W{1'b0}};
-    lk_hold_gen     = 2'd0;
+    lk_hold_sel     = {SCTL_DEC_HSEL_W{1'b0}};
     lk_ev_hit       = 1'b0;
     lk_ev_miss      = 1'b0;
-    lk_op_we        = {BANKS{1'b0}};
+    lk_we_sel       = {SCTL_DEC_WSEL_W{1'b0}};
     lk_mshr_alloc   = 1'b0;
     lk_mshr_install = 1'b0;
     lk_mshr_evict   = 1'b0;
@@ -342,11 +322,11 @@ module bslc_sctl_dec_decide_chain #(
         lk_pass_wait = 1'b1;
       end else begin
         if (lk_rp_double) begin
-          lk_op_we        = lk_own_ok ? lk_own_vec : {BANKS{1'b0}};
+          lk_we_sel[SCTL_DEC_WSEL_OWN] = lk_own_ok;
           lk_draw_use     = 1'b1;
           lk_evict_redraw = 1'b1;
         end else begin
-          lk_op_we = lk_owner_vec;
+          lk_we_sel[SCTL_DEC_WSEL_OWNER] = 1'b1;
           if (lk_owner_dirty) begin
             lk_q1_valid = 1'b1;
             lk_q1 = make_q(
@@ -387,15 +367,13 @@ module bslc_sctl_dec_decide_chain #(
       // The data entry keeps its reverse pointer and is reclaimed by the
       // owner check when it is next drawn.
       lk_pass_release = 1'b1;
-      if (lk_hit) begin
-        lk_op_we = lk_hit_vec;
-      end
+      lk_we_sel[SCTL_DEC_WSEL_HIT] = lk_hit;
     end else if (lk_pass) begin
       // MAINTENANCE AND REDIRTY
       // A pass that must go again is returned to its source, never to the
       // retry structure.
       lk_act_retry    = mn_again;
-      lk_op_we        = mn_we;
+      lk_we_sel[SCTL_DEC_WSEL_MNT] = 1'b1;
       lk_q1_valid     = mn_q1_valid;
       lk_q1           = mn_q1;
       lk_poison_clear = mn_poison_clear;
@@ -409,7 +387,7 @@ module bslc_sctl_dec_decide_chain #(
       lk_q1 = lk_vic_rd_q;
       if (lk_vic_any) begin
         lk_move_ok  = 1'b1;
-        lk_op_we    = lk_vic_vec | lk_trk_vec;
+        lk_we_sel[SCTL_DEC_WSEL_MOVE] = 1'b1;
         lk_rp_we    = 1'b1;
         lk_rp_waddr = lk_trk_fptr;
         lk_q1_valid = lk_pick_dirty;
@@ -418,21 +396,15 @@ module bslc_sctl_dec_decide_chain #(
       lk_act_squash = 1'b1;
     end else if ((lk_src == SCTL_SRC_DEMAND) && retry_match_s7) begin
       lk_act_retry = 1'b1;
-      lk_hold_kind = SCTL_HOLD_ENTRY;
-      lk_hold_idx  = {6'd0, retry_match_slot_s7};
-      lk_hold_gen  = retry_match_gen_s7;
+      lk_hold_sel[SCTL_DEC_HSEL_ENTRY] = 1'b1;
     end else if (dopq_lock_s7) begin
       lk_act_retry = 1'b1;
     end else if (lk_line_locked) begin
       lk_act_retry = 1'b1;
-      lk_hold_kind = SCTL_HOLD_MSHR;
-      lk_hold_idx  = {5'd0, lk_line_holder};
-      lk_hold_gen  = lk_line_gen;
+      lk_hold_sel[SCTL_DEC_HSEL_LINE] = 1'b1;
     end else if (lk_wbt_locked) begin
       lk_act_retry = 1'b1;
-      lk_hold_kind = SCTL_HOLD_WBT;
-      lk_hold_idx  = {5'd0, lk_wbt_holder};
-      lk_hold_gen  = lk_wbt_gen;
+      lk_hold_sel[SCTL_DEC_HSEL_WBT] = 1'b1;
     end else if (lk_trk_locked && lk_write) begin
       // WRITE TO A LINE IN MOTION
       // The write goes in place to the line's data entry, and the tracker
@@ -452,19 +424,13 @@ module bslc_sctl_dec_decide_chain #(
       );
     end else if (lk_trk_locked) begin
       lk_act_retry = 1'b1;
-      lk_hold_kind = SCTL_HOLD_TRK_LINE;
-      lk_hold_idx  = {6'd0, lk_trk_line_holder};
-      lk_hold_gen  = lk_trk_line_gen;
+      lk_hold_sel[SCTL_DEC_HSEL_TRK_LINE] = 1'b1;
     end else if (lk_hit && lk_hit_mshr_locked) begin
       lk_act_retry = 1'b1;
-      lk_hold_kind = SCTL_HOLD_MSHR;
-      lk_hold_idx  = {5'd0, lk_loc_holder};
-      lk_hold_gen  = lk_loc_gen;
+      lk_hold_sel[SCTL_DEC_HSEL_LOC] = 1'b1;
     end else if (lk_hit && lk_hit_trk_locked) begin
       lk_act_retry = 1'b1;
-      lk_hold_kind = SCTL_HOLD_TRK_FREE;
-      lk_hold_idx  = {6'd0, lk_trk_loc_holder};
-      lk_hold_gen  = lk_trk_loc_gen;
+      lk_hold_sel[SCTL_DEC_HSEL_TRK_LOC] = 1'b1;
     end else if (lk_err_miss) begin
       // POISONED LINE OR LOST DATA
       lk_ev_miss = 1'b1;
@@ -480,7 +446,7 @@ module bslc_sctl_dec_decide_chain #(
       lk_q2_valid     = 1'b1;
       lk_poison_clear = lk_poisoned;
       if (lk_write) begin
-        lk_op_we = lk_hit_vec;
+        lk_we_sel[SCTL_DEC_WSEL_HIT] = 1'b1;
         lk_q2 = make_q(
           1'b1,
           lk_wfull ? SCTL_DOP_WR_FULL : SCTL_DOP_WR_MERGE,
@@ -509,7 +475,7 @@ module bslc_sctl_dec_decide_chain #(
       lk_ev_miss      = 1'b1;
       lk_poison_clear = lk_poisoned;
       lk_mshr_install = 1'b1;
-      lk_op_we        = lk_pick_vec;
+      lk_we_sel[SCTL_DEC_WSEL_PICK] = 1'b1;
       lk_rp_waddr     = lk_fill_fptr;
       lk_draw_use     = lk_fill_inv;
       lk_q1           = lk_vic_rd_q;
@@ -572,7 +538,7 @@ module bslc_sctl_dec_decide_chain #(
       lk_ev_miss      = 1'b0;
       lk_poison_clear = 1'b0;
       lk_mshr_install = 1'b0;
-      lk_op_we        = {BANKS{1'b0}};
+      lk_we_sel       = {SCTL_DEC_WSEL_W{1'b0}};
       lk_rp_waddr     = lk_pick_fptr;
       lk_draw_use     = 1'b0;
       lk_q1_valid     = 1'b0;
@@ -582,19 +548,15 @@ module bslc_sctl_dec_decide_chain #(
       lk_q2           = {SCTL_Q_W{1'b0}};
       lk_rp_we        = 1'b0;
       lk_act_retry    = 1'b1;
+      lk_hold_sel     = {SCTL_DEC_HSEL_W{1'b0}};
       if (lk_fill_inv || lk_vic_any) begin
-        lk_hold_kind = SCTL_HOLD_NONE;
+        lk_hold_sel = {SCTL_DEC_HSEL_W{1'b0}};
       end else if (mshr_loc_lock_s7 != {BANKS{1'b0}}) begin
-        lk_hold_kind = SCTL_HOLD_MSHR;
-        lk_hold_idx  = {5'd0, lk_loc_holder};
-        lk_hold_gen  = lk_loc_gen;
+        lk_hold_sel[SCTL_DEC_HSEL_LOC] = 1'b1;
       end else if (trk_loc_match_s7 != {TRACKERS{1'b0}}) begin
-        lk_hold_kind = SCTL_HOLD_TRK_FREE;
-        lk_hold_idx  = {6'd0, lk_trk_loc_holder};
-        lk_hold_gen  = lk_trk_loc_gen;
+        lk_hold_sel[SCTL_DEC_HSEL_TRK_LOC] = 1'b1;
       end else if (lk_any_unlocked) begin
-        lk_hold_kind = SCTL_HOLD_ROW;
-        lk_hold_idx  = stop_row_s7;
+        lk_hold_sel[SCTL_DEC_HSEL_ROW] = 1'b1;
       end
     end
   end

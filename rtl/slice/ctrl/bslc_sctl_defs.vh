@@ -129,3 +129,20 @@ localparam SCTL_RPI_SYN_LSB   = 16;
 localparam SCTL_RPI_SINGLE_BIT = 22;
 localparam SCTL_RPI_DOUBLE_BIT = 23;
 localparam SCTL_RPI_W         = 24;
+// holder picked by the decoupled decision, one-hot
+localparam SCTL_DEC_HSEL_W        = 7;
+localparam SCTL_DEC_HSEL_ENTRY    = 0;
+localparam SCTL_DEC_HSEL_LINE     = 1;  // MSHR of the line
+localparam SCTL_DEC_HSEL_WBT      = 2;
+localparam SCTL_DEC_HSEL_TRK_LINE = 3;
+localparam SCTL_DEC_HSEL_LOC      = 4;  // MSHR of the location
+localparam SCTL_DEC_HSEL_TRK_LOC  = 5;
+localparam SCTL_DEC_HSEL_ROW      = 6;
+// bank vector that the decoupled commit writes, one-hot
+localparam SCTL_DEC_WSEL_W     = 6;
+localparam SCTL_DEC_WSEL_OWN   = 0;  // own tag of an evict pass
+localparam SCTL_DEC_WSEL_OWNER = 1;  // owner of an evict pass
+localparam SCTL_DEC_WSEL_HIT   = 2;
+localparam SCTL_DEC_WSEL_MNT   = 3;
+localparam SCTL_DEC_WSEL_MOVE  = 4;  // destination and source of a move
+localparam SCTL_DEC_WSEL_PICK  = 5;
