@@ -74,11 +74,18 @@ module bslc_sctl_dec_commit #(
     input [       5:0] lk_mshr_idx_s7,
     input [       4:0] lk_pick_bank_s7,
     input [ ROW_W-1:0] lk_pick_row_s7,
-    input [DENT_W-1:0] lk_fill_dent_s7,
+    input [      13:0] lk_fill_fptr_s7,
     input              lk_q1_valid_s7,
     input [     101:0] lk_q1_s7,
+    input              lk_q1_pick_s7,
+    input              lk_q1_dirty_s7,
     input              lk_q2_valid_s7,
     input [     101:0] lk_q2_s7,
+    input              lk_q2_fill_s7,
+    input [      13:0] lk_pick_fptr_s7,
+    input [      31:0] lk_pick_tag_s7,
+    input [       3:0] lk_pick_part_s7,
+    input              lk_pick_dirty_s7,
     input              lk_poison_clear_s7,
     input [       7:0] lk_poison_match_s7,
 
@@ -124,7 +131,7 @@ module bslc_sctl_dec_commit #(
     output reg [         4:0] sctl_mshr_bank_s8,
     output reg [   ROW_W-1:0] sctl_mshr_row_s8,
     output reg                sctl_mshr_install_s8,
-    output reg [  DENT_W-1:0] sctl_mshr_dent_s8,
+    output     [  DENT_W-1:0] sctl_mshr_dent_s8,
     output reg                sctl_mshr_evict_s8,
     output                    sctl_pass_release_s8,
     output                    sctl_pass_again_s8,
@@ -132,9 +139,9 @@ module bslc_sctl_dec_commit #(
     output                    sctl_evict_redraw_s8,
     output reg [  DENT_W-1:0] sctl_redraw_dent_s8,
     output                    sctl_q1_valid_s8,
-    output reg [       101:0] sctl_q1_s8,
+    output     [       101:0] sctl_q1_s8,
     output                    sctl_q2_valid_s8,
-    output reg [       101:0] sctl_q2_s8,
+    output     [       101:0] sctl_q2_s8,
     output                    sctl_wbt_dlock_s8,
     output     [  DENT_W-1:0] sctl_wbt_dlock_dent_s8,
     output                    sctl_retry_push_s8,
@@ -209,7 +216,10 @@ module bslc_sctl_dec_commit #(
   reg dc_mshr_alloc_q;
   reg dc_pass_q;
   reg dc_q1_use_q;
+  reg dc_q1_dirty_q;
+  reg dc_q1_pick_q;
   reg dc_q2_use_q;
+  reg dc_q2_fill_q;
   reg dc_demand_q;
   reg dc_replay_src_q;
   reg dc_retry_q;
@@ -245,7 +255,10 @@ module bslc_sctl_dec_commit #(
       dc_mshr_alloc_q   <= 1'b0;
       dc_pass_q         <= 1'b0;
       dc_q1_use_q       <= 1'b0;
+      dc_q1_dirty_q     <= 1'b0;
+      dc_q1_pick_q      <= 1'b0;
       dc_q2_use_q       <= 1'b0;
+      dc_q2_fill_q      <= 1'b0;
       dc_demand_q       <= 1'b0;
       dc_replay_src_q   <= 1'b0;
       dc_retry_q        <= 1'b0;
@@ -280,7 +293,10 @@ module bslc_sctl_dec_commit #(
       dc_mshr_alloc_q <= lk_valid_s7 && lk_commit && lk_mshr_alloc_s7;
       dc_pass_q <= lk_pass_s7;
       dc_q1_use_q <= lk_valid_s7 && lk_q1_use;
+      dc_q1_dirty_q <= lk_valid_s7 && lk_commit && lk_q1_dirty_s7;
+      dc_q1_pick_q <= lk_q1_pick_s7;
       dc_q2_use_q <= lk_valid_s7 && lk_q2_use;
+      dc_q2_fill_q <= lk_q2_fill_s7;
       dc_demand_q <= lk_demand_s7;
       dc_replay_src_q <= lk_replay_s7;
       dc_retry_q <= lk_act_retry_s7;
@@ -325,6 +341,13 @@ module bslc_sctl_dec_commit #(
   reg [      BANKS-1:0] dc_mnt_vec_q;
   reg [      BANKS-1:0] dc_move_vec_q;
   reg [      BANKS-1:0] dc_pick_vec_q;
+  reg [           13:0] dc_fill_fptr_q;
+  reg [           13:0] dc_pick_fptr_q;
+  reg [ BSLC_TAG_W-1:0] dc_pick_tag_q;
+  reg [BSLC_PART_W-1:0] dc_pick_part_q;
+  reg                   dc_pick_dirty_q;
+  reg [   SCTL_Q_W-1:0] dc_q1_q;
+  reg [   SCTL_Q_W-1:0] dc_q2_q;
 
   always @(posedge clk) begin
     sctl_req_s8 <= lk_req_s7;
@@ -354,11 +377,15 @@ module bslc_sctl_dec_commit #(
     sctl_mshr_bank_s8 <= lk_pick_bank_s7;
     sctl_mshr_row_s8 <= lk_pick_row_s7;
     sctl_mshr_install_s8 <= lk_mshr_install_s7;
-    sctl_mshr_dent_s8 <= lk_fill_dent_s7;
+    dc_fill_fptr_q <= lk_fill_fptr_s7;
+    dc_pick_fptr_q <= lk_pick_fptr_s7;
+    dc_pick_tag_q <= lk_pick_tag_s7;
+    dc_pick_part_q <= lk_pick_part_s7;
+    dc_pick_dirty_q <= lk_pick_dirty_s7;
     sctl_mshr_evict_s8 <= lk_mshr_evict_s7;
     sctl_redraw_dent_s8 <= lk_draw_dent_s7;
-    sctl_q1_s8 <= lk_q1_s7;
-    sctl_q2_s8 <= lk_q2_s7;
+    dc_q1_q <= lk_q1_s7;
+    dc_q2_q <= lk_q2_s7;
     sctl_retry_slot_s8 <= lk_retry_slot_s7;
     sctl_poison_vec_s8 <= lk_poison_match_s7;
     sctl_cap_vec_s8 <= lk_cap_vec_s7;
@@ -376,11 +403,30 @@ module bslc_sctl_dec_commit #(
     end
   end
 
+  // QUEUE ENTRIES
+  // The fields that come from the pick are added here, and a victim read is
+  // queued here when its entry is dirty.
+  reg [SCTL_Q_W-1:0] dc_q1_pick_fields;
+  reg [SCTL_Q_W-1:0] dc_q2_fill_fields;
+  always @* begin
+    dc_q1_pick_fields = {SCTL_Q_W{1'b0}};
+    dc_q1_pick_fields[SCTL_Q_LOC_LSB+:14] = dc_pick_fptr_q;
+    dc_q1_pick_fields[SCTL_Q_TAG_LSB+:BSLC_TAG_W] = dc_pick_tag_q;
+    dc_q1_pick_fields[SCTL_Q_PART_LSB+:BSLC_PART_W] = dc_pick_part_q;
+    dc_q2_fill_fields = {SCTL_Q_W{1'b0}};
+    dc_q2_fill_fields[SCTL_Q_LOC_LSB+:14] = dc_fill_fptr_q;
+  end
+
+  assign sctl_q1_s8 = dc_q1_q | (dc_q1_pick_fields & {SCTL_Q_W{dc_q1_pick_q}});
+  assign sctl_q2_s8 = dc_q2_q | (dc_q2_fill_fields & {SCTL_Q_W{dc_q2_fill_q}});
+  assign sctl_mshr_dent_s8 = dc_fill_fptr_q[DENT_W-1:0];
+  wire dc_q1_use = dc_q1_use_q || (dc_q1_dirty_q && dc_pick_dirty_q);
+
   // RESOURCES USED
   // Worked out from the registered queue entries, off the decision chain.
-  wire dc_wbt_used = (dc_q1_use_q && sctl_q1_s8[SCTL_Q_LOCK_BIT]) ||
+  wire dc_wbt_used = (dc_q1_use && sctl_q1_s8[SCTL_Q_LOCK_BIT]) ||
       (dc_q2_use_q && sctl_q2_s8[SCTL_Q_LOCK_BIT]);
-  wire [1:0] dc_dop_used = {1'b0, dc_q1_use_q} +
+  wire [1:0] dc_dop_used = {1'b0, dc_q1_use} +
       {1'b0, dc_q2_use_q && sctl_q2_s8[SCTL_Q_DOP_BIT]};
 
   // HOLDER
@@ -446,7 +492,7 @@ module bslc_sctl_dec_commit #(
   assign sctl_pass_again_s8 = (dc_replay_q && dc_pass_q) || (dc_keep && dc_pass_wait_q);
   assign sctl_evict_done_s8 = dc_keep && dc_evict_done_q;
   assign sctl_evict_redraw_s8 = dc_keep && dc_evict_redraw_q;
-  assign sctl_q1_valid_s8 = dc_keep && dc_q1_use_q;
+  assign sctl_q1_valid_s8 = dc_keep && dc_q1_use;
   assign sctl_q2_valid_s8 = dc_keep && dc_q2_use_q;
   assign sctl_wbt_dlock_s8 = sctl_q1_valid_s8 && sctl_q1_s8[SCTL_Q_LOCK_BIT];
   assign sctl_wbt_dlock_dent_s8 = sctl_q1_s8[SCTL_Q_LOC_LSB+:DENT_W];

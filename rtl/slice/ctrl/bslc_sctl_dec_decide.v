@@ -408,6 +408,9 @@ module bslc_sctl_dec_decide #(
   wire lk_mshr_install;
   wire lk_mshr_evict;
   wire lk_q1_valid;
+  wire lk_q1_pick;
+  wire lk_q1_dirty;
+  wire lk_q2_fill;
   // The queue entries reach the record through the fields with the request
   // slot, port and token.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -436,7 +439,7 @@ module bslc_sctl_dec_decide #(
   wire [SCTL_Q_W-1:0] lk_q1_rec;
   wire [SCTL_Q_W-1:0] lk_q2_rec;
   wire lk_move_dirty;
-  wire [DENT_W-1:0] lk_fill_dent;
+  wire [FPTR_W-1:0] lk_fill_fptr;
   wire [DENT_W-1:0] lk_hit_dent;
 
   bslc_sctl_dec_decide_chain #(
@@ -475,7 +478,6 @@ module bslc_sctl_dec_decide #(
       .lk_pick_vec            (lk_pick_vec),
       .lk_pick_row            (lk_pick_row),
       .lk_pick_ent            (lk_pick_ent),
-      .lk_pick_dirty          (lk_pick_dirty),
       .lk_rp_double           (lk_rp_double),
       .lk_owner_vec           (lk_owner_vec),
       .lk_owner_dirty         (lk_owner_dirty),
@@ -517,9 +519,12 @@ module bslc_sctl_dec_decide #(
       .lk_mshr_install        (lk_mshr_install),
       .lk_mshr_evict          (lk_mshr_evict),
       .lk_q1_valid            (lk_q1_valid),
+      .lk_q1_pick             (lk_q1_pick),
+      .lk_q1_dirty            (lk_q1_dirty),
       .lk_q1                  (lk_q1),
       .lk_q2_valid            (lk_q2_valid),
       .lk_q2                  (lk_q2),
+      .lk_q2_fill             (lk_q2_fill),
       .lk_poison_clear        (lk_poison_clear),
       .lk_hit_check           (lk_hit_check),
       .lk_draw_use            (lk_draw_use),
@@ -538,7 +543,7 @@ module bslc_sctl_dec_decide #(
       .lk_q1_rec              (lk_q1_rec),
       .lk_q2_rec              (lk_q2_rec),
       .lk_move_dirty          (lk_move_dirty),
-      .lk_fill_dent           (lk_fill_dent),
+      .lk_fill_fptr           (lk_fill_fptr),
       .lk_hit_dent            (lk_hit_dent)
   );
 
@@ -691,8 +696,15 @@ module bslc_sctl_dec_decide #(
       .lk_mshr_idx_s7        (mshr_free_idx),
       .lk_pick_bank_s7       (lk_pick_bank),
       .lk_pick_row_s7        (lk_pick_row),
-      .lk_fill_dent_s7       (lk_fill_dent),
+      .lk_fill_fptr_s7       (lk_fill_fptr),
       .lk_q1_valid_s7        (lk_q1_valid),
+      .lk_q1_pick_s7         (lk_q1_pick),
+      .lk_q1_dirty_s7        (lk_q1_dirty),
+      .lk_q2_fill_s7         (lk_q2_fill),
+      .lk_pick_fptr_s7       (lk_pick_ent[BSLC_TE_FPTR_LSB+:FPTR_W]),
+      .lk_pick_tag_s7        (lk_pick_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W]),
+      .lk_pick_part_s7       (lk_pick_ent[BSLC_TE_PART_LSB+:BSLC_PART_W]),
+      .lk_pick_dirty_s7      (lk_pick_dirty),
       .lk_q1_s7              (lk_q1_rec),
       .lk_q2_valid_s7        (lk_q2_valid),
       .lk_q2_s7              (lk_q2_rec),

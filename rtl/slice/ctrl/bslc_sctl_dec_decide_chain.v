@@ -41,7 +41,6 @@ module bslc_sctl_dec_decide_chain #(
     /* verilator lint_off UNUSEDSIGNAL */
     input [     52:0] lk_pick_ent,
     /* verilator lint_on UNUSEDSIGNAL */
-    input             lk_pick_dirty,
     input             lk_rp_double,
     input [     23:0] lk_owner_vec,
     input             lk_owner_dirty,
@@ -91,9 +90,12 @@ module bslc_sctl_dec_decide_chain #(
     output reg             lk_mshr_install,
     output reg             lk_mshr_evict,
     output reg             lk_q1_valid,
+    output reg             lk_q1_pick,
+    output reg             lk_q1_dirty,
     output reg [    101:0] lk_q1,
     output reg             lk_q2_valid,
     output reg [    101:0] lk_q2,
+    output reg             lk_q2_fill,
     output reg             lk_poison_clear,
     output reg             lk_hit_check,
     output reg             lk_draw_use,
@@ -112,7 +114,7 @@ module bslc_sctl_dec_decide_chain #(
     output     [    101:0] lk_q1_rec,
     output     [    101:0] lk_q2_rec,
     output                 lk_move_dirty,
-    output     [DENT_W-1:0] lk_fill_dent,
+    output     [      13:0] lk_fill_fptr,
     output     [DENT_W-1:0] lk_hit_dent
 );
 
@@ -263,18 +265,19 @@ module bslc_sctl_dec_decide_chain #(
   wire [FPTR_W-1:0] lk_draw_fptr = dent_field(draw_dent_s7);
   wire [FPTR_W-1:0] lk_trk_fptr = dent_field(trk_dent_pad[DENT_W*lk_trk+:DENT_W]);
   wire [FPTR_W-1:0] lk_motion_fptr = dent_field(trk_dent_pad[DENT_W*lk_trk_line_holder+:DENT_W]);
-  wire [FPTR_W-1:0] lk_fill_fptr = lk_fill_inv ? lk_draw_fptr : lk_pick_fptr;
+  assign lk_fill_fptr = lk_fill_inv ? lk_draw_fptr : lk_pick_fptr;
   wire [FPTR_W-1:0] lk_evict_dent = lk_rp_double ? lk_draw_fptr : lk_op_dent;
   wire [TE_W-1:0] lk_dirty_bit = {{(TE_W - 1) {1'b0}}, 1'b1} << BSLC_TE_DIRTY_BIT;
   wire [4:0] lk_own_bank = lk_aux[SCTL_AUX_SKEW_BIT] ?
       (5'd12 + {1'b0, lk_aux[SCTL_AUX_WAY_LSB+:4]}) : {1'b0, lk_aux[SCTL_AUX_WAY_LSB+:4]};
   wire [ROW_W-1:0] lk_own_row = lk_aux[SCTL_AUX_ROW_LSB+:ROW_W];
 
-  // The victim read of a drawn entry is built whether or not it is queued,
-  // and only its valid flag waits for the dirty bit and the candidate check.
-  wire [SCTL_Q_W-1:0] lk_vic_rd_q = make_q(1'b1, SCTL_DOP_VICTIM_RD, lk_pick_fptr, 6'd0,
-                                           lk_pick_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W], 1'b1,
-                                           lk_pick_ent[BSLC_TE_PART_LSB+:BSLC_PART_W], Q_LOCK);
+  // The pick settles last, so the victim read of a picked entry gets the
+  // entry's location, tag and partition at S8 (lk_q1_pick), and is queued
+  // there if the entry is dirty (lk_q1_dirty). A fill's location is added
+  // to its second entry at S8 in the same way (lk_q2_fill).
+  wire [SCTL_Q_W-1:0] lk_vic_rd_q = make_q(1'b1, SCTL_DOP_VICTIM_RD, {FPTR_W{1'b0}}, 6'd0,
+                                           {BSLC_TAG_W{1'b0}}, 1'b1, {BSLC_PART_W{1'b0}}, Q_LOCK);
 
   // DECISION
   reg lk_fill_reach;
@@ -291,9 +294,12 @@ module bslc_sctl_dec_decide_chain #(
     lk_mshr_install = 1'b0;
     lk_mshr_evict   = 1'b0;
     lk_q1_valid     = 1'b0;
+    lk_q1_pick      = 1'b0;
+    lk_q1_dirty     = 1'b0;
     lk_q1           = {SCTL_Q_W{1'b0}};
     lk_q2_valid     = 1'b0;
     lk_q2           = {SCTL_Q_W{1'b0}};
+    lk_q2_fill      = 1'b0;
     lk_poison_clear = 1'b0;
     lk_hit_check    = 1'b0;
     lk_draw_use     = 1'b0;
@@ -384,13 +390,14 @@ module bslc_sctl_dec_decide_chain #(
       // DESTINATION PASS
       // The destination takes the tag with its data entry and the source is
       // cleared in the same commit. No data moves.
-      lk_q1 = lk_vic_rd_q;
+      lk_q1      = lk_vic_rd_q;
+      lk_q1_pick = 1'b1;
       if (lk_vic_any) begin
         lk_move_ok  = 1'b1;
         lk_we_sel[SCTL_DEC_WSEL_MOVE] = 1'b1;
         lk_rp_we    = 1'b1;
         lk_rp_waddr = lk_trk_fptr;
-        lk_q1_valid = lk_pick_dirty;
+        lk_q1_dirty = 1'b1;
       end
     end else if ((lk_src == SCTL_SRC_REPLAY) && retry_behind_waiting_s7) begin
       lk_act_squash = 1'b1;
@@ -479,7 +486,9 @@ module bslc_sctl_dec_decide_chain #(
       lk_rp_waddr     = lk_fill_fptr;
       lk_draw_use     = lk_fill_inv;
       lk_q1           = lk_vic_rd_q;
-      lk_q1_valid     = !lk_fill_inv && lk_pick_dirty;
+      lk_q1_pick      = 1'b1;
+      lk_q1_dirty     = !lk_fill_inv;
+      lk_q2_fill      = 1'b1;
       if (lk_fill_inv && !draw_seq_s7) begin
         // A random draw waits for the evict pass before its fetch, its
         // full-line write and the reverse pointer of the new owner.
@@ -487,7 +496,7 @@ module bslc_sctl_dec_decide_chain #(
         lk_mshr_evict = 1'b1;
         if (lk_write && !lk_wfull) begin
           lk_q2_valid = 1'b1;
-          lk_q2 = make_q(1'b1, SCTL_DOP_MSHR_LOAD, lk_fill_fptr, mshr_free_idx, lk_tag, 1'b0,
+          lk_q2 = make_q(1'b1, SCTL_DOP_MSHR_LOAD, {FPTR_W{1'b0}}, mshr_free_idx, lk_tag, 1'b0,
                          lk_part, Q_PLAIN);
         end
       end else begin
@@ -495,14 +504,14 @@ module bslc_sctl_dec_decide_chain #(
         lk_q2_valid = 1'b1;
         if (!lk_write) begin
           lk_mshr_alloc = 1'b1;
-          lk_q2 = make_q(1'b0, SCTL_DOP_RD_HIT, lk_fill_fptr, mshr_free_idx, lk_tag, 1'b0, lk_part,
+          lk_q2 = make_q(1'b0, SCTL_DOP_RD_HIT, {FPTR_W{1'b0}}, mshr_free_idx, lk_tag, 1'b0, lk_part,
                          Q_READ_FILL);
         end else if (!lk_wfull) begin
           lk_mshr_alloc = 1'b1;
           lk_q2 = make_q(
             1'b1,
             SCTL_DOP_MSHR_LOAD,
-            lk_fill_fptr,
+            {FPTR_W{1'b0}},
             mshr_free_idx,
             lk_tag,
             1'b0,
@@ -510,7 +519,7 @@ module bslc_sctl_dec_decide_chain #(
             Q_MERGE_FILL
           );
         end else begin
-          lk_q2 = make_q(1'b1, SCTL_DOP_WR_FULL, lk_fill_fptr, 6'd0, lk_tag, 1'b0, lk_part, Q_PLAIN);
+          lk_q2 = make_q(1'b1, SCTL_DOP_WR_FULL, {FPTR_W{1'b0}}, 6'd0, lk_tag, 1'b0, lk_part, Q_PLAIN);
         end
       end
     end else begin
@@ -531,21 +540,22 @@ module bslc_sctl_dec_decide_chain #(
     // NO CANDIDATE
     // Tested after the chain and not in it, because the victim draw arrives
     // last. An allocating miss without a candidate drops what the chain
-    // built. An invalid tag without a ready draw, or a victim whose entry is
-    // held, replays at once and draws again. Otherwise the op waits for a
-    // holder of a candidate, or for the stopped row.
+    // built, but leaves the fields of the queue entries and the pointer
+    // write, whose valid flags are dropped. An invalid tag without a ready
+    // draw, or a victim whose entry is held, replays at once and draws
+    // again. Otherwise the op waits for a holder of a candidate, or for the
+    // stopped row.
     if (lk_fill_reach && !lk_has_fill) begin
       lk_ev_miss      = 1'b0;
       lk_poison_clear = 1'b0;
       lk_mshr_install = 1'b0;
       lk_we_sel       = {SCTL_DEC_WSEL_W{1'b0}};
-      lk_rp_waddr     = lk_pick_fptr;
       lk_draw_use     = 1'b0;
       lk_q1_valid     = 1'b0;
+      lk_q1_dirty     = 1'b0;
       lk_mshr_alloc   = 1'b0;
       lk_mshr_evict   = 1'b0;
       lk_q2_valid     = 1'b0;
-      lk_q2           = {SCTL_Q_W{1'b0}};
       lk_rp_we        = 1'b0;
       lk_act_retry    = 1'b1;
       lk_hold_sel     = {SCTL_DEC_HSEL_W{1'b0}};
@@ -604,7 +614,6 @@ module bslc_sctl_dec_decide_chain #(
   assign lk_q1_rec     = lk_q1 | lk_q_base;
   assign lk_q2_rec     = lk_q2 | lk_q_base;
   assign lk_move_dirty = trk_dirty_pad[lk_trk];
-  assign lk_fill_dent  = lk_fill_fptr[DENT_W-1:0];
   assign lk_hit_dent   = lk_hit_fptr[DENT_W-1:0];
 
 endmodule
