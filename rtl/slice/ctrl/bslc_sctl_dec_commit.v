@@ -72,8 +72,6 @@ module bslc_sctl_dec_commit #(
     input              lk_mshr_install_s7,
     input              lk_mshr_evict_s7,
     input [       5:0] lk_mshr_idx_s7,
-    input [       4:0] lk_pick_bank_s7,
-    input [ ROW_W-1:0] lk_pick_row_s7,
     input [      13:0] lk_fill_fptr_s7,
     input              lk_q1_valid_s7,
     input [     101:0] lk_q1_s7,
@@ -95,7 +93,10 @@ module bslc_sctl_dec_commit #(
     input [DENT_W-1:0] lk_draw_dent_s7,
     input              lk_rp_we_s7,
     input [DENT_W-1:0] lk_rp_waddr_s7,
+    input              lk_rp_fill_s7,
     input [      15:0] lk_rp_wdata_s7,
+    input              lk_rp_pick_s7,
+    input              lk_no_fill_s7,
     input              lk_pass_release_s7,
     input              lk_pass_wait_s7,
     input              lk_evict_done_s7,
@@ -128,8 +129,8 @@ module bslc_sctl_dec_commit #(
     output     [    24*5-1:0] sctl_owner_s8,
     output                    sctl_mshr_alloc_s8,
     output reg [         5:0] sctl_mshr_idx_s8,
-    output reg [         4:0] sctl_mshr_bank_s8,
-    output reg [   ROW_W-1:0] sctl_mshr_row_s8,
+    output     [         4:0] sctl_mshr_bank_s8,
+    output     [   ROW_W-1:0] sctl_mshr_row_s8,
     output reg                sctl_mshr_install_s8,
     output     [  DENT_W-1:0] sctl_mshr_dent_s8,
     output reg                sctl_mshr_evict_s8,
@@ -169,8 +170,8 @@ module bslc_sctl_dec_commit #(
     output                    sctl_trk_write_s8,
     output     [         4:0] sctl_trk_write_idx_s8,
     output                    sctl_rp_we_s8,
-    output reg [  DENT_W-1:0] sctl_rp_waddr_s8,
-    output reg [        15:0] sctl_rp_wdata_s8
+    output     [  DENT_W-1:0] sctl_rp_waddr_s8,
+    output     [        15:0] sctl_rp_wdata_s8
 );
 
   // Shared include files hold more constants than one module uses.
@@ -181,10 +182,12 @@ module bslc_sctl_dec_commit #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BANKS = SCTL_DEC_BANKS;
+  localparam WAYS = BSLC_DEC_WAYS;
   localparam TRACKERS = SCTL_DEC_TRACKERS;
   localparam TE_W = BSLC_TE_W_DEC;
 
   integer             b;
+  integer             k;
 
   // TAG ERRORS
   // An op that read a tag error replays, whatever the error report shows.
@@ -240,6 +243,9 @@ module bslc_sctl_dec_commit #(
   reg dc_evict_redraw_q;
   reg dc_cap_abandon_q;
   reg dc_trk_write_q;
+  reg dc_no_fill_q;
+  reg dc_rp_fill_q;
+  reg dc_rp_pick_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,6 +285,9 @@ module bslc_sctl_dec_commit #(
       dc_evict_redraw_q <= 1'b0;
       dc_cap_abandon_q  <= 1'b0;
       dc_trk_write_q    <= 1'b0;
+      dc_no_fill_q      <= 1'b0;
+      dc_rp_fill_q      <= 1'b0;
+      dc_rp_pick_q      <= 1'b0;
     end else begin
       sctl_valid_s8 <= lk_valid_s7;
       dc_replay_q <= lk_valid_s7 && lk_tag_err && !lk_act_squash_s7;
@@ -317,6 +326,9 @@ module bslc_sctl_dec_commit #(
       dc_evict_redraw_q <= lk_evict_s7 && lk_evict_redraw_s7;
       dc_cap_abandon_q <= lk_cap_abandon_s7;
       dc_trk_write_q <= lk_valid_s7 && lk_commit && lk_trk_write_s7;
+      dc_no_fill_q <= lk_valid_s7 && lk_no_fill_s7;
+      dc_rp_fill_q <= lk_rp_fill_s7;
+      dc_rp_pick_q <= lk_rp_pick_s7;
     end
   end
 
@@ -347,6 +359,8 @@ module bslc_sctl_dec_commit #(
   reg [BSLC_PART_W-1:0] dc_pick_part_q;
   reg                   dc_pick_dirty_q;
   reg [   SCTL_Q_W-1:0] dc_q1_q;
+  reg [     DENT_W-1:0] dc_rp_waddr_q;
+  reg [  BSLC_RP_W-1:0] dc_rp_wdata_q;
   reg [   SCTL_Q_W-1:0] dc_q2_q;
 
   always @(posedge clk) begin
@@ -374,8 +388,6 @@ module bslc_sctl_dec_commit #(
     dc_move_vec_q <= lk_move_vec_s7;
     dc_pick_vec_q <= lk_pick_vec_s7;
     sctl_mshr_idx_s8 <= lk_mshr_idx_s7;
-    sctl_mshr_bank_s8 <= lk_pick_bank_s7;
-    sctl_mshr_row_s8 <= lk_pick_row_s7;
     sctl_mshr_install_s8 <= lk_mshr_install_s7;
     dc_fill_fptr_q <= lk_fill_fptr_s7;
     dc_pick_fptr_q <= lk_pick_fptr_s7;
@@ -390,8 +402,8 @@ module bslc_sctl_dec_commit #(
     sctl_poison_vec_s8 <= lk_poison_match_s7;
     sctl_cap_vec_s8 <= lk_cap_vec_s7;
     sctl_move_dirty_s8 <= lk_move_dirty_s7;
-    sctl_rp_waddr_s8 <= lk_rp_waddr_s7;
-    sctl_rp_wdata_s8 <= lk_rp_wdata_s7;
+    dc_rp_waddr_q <= lk_rp_waddr_s7;
+    dc_rp_wdata_q <= lk_rp_wdata_s7;
     for (b = 0; b < BANKS; b = b + 1) begin
       if (lk_ecc_double_s7[b] || lk_retire_s7[b]) begin
         sctl_tag_entry_s8[TE_W*b+:TE_W] <= {TE_W{1'b0}};
@@ -466,11 +478,51 @@ module bslc_sctl_dec_commit #(
       ({SCTL_GEN_W{dc_sel_trk_line}} & dc_trk_gen_pad[2*dc_trk_line_holder_q+:2]) |
       ({SCTL_GEN_W{dc_sel_trk_loc}} & dc_trk_gen_pad[2*dc_trk_loc_holder_q+:2]);
 
+  // PICKED LOCATION
+  // The bank, row and reverse pointer of the pick are built here from the
+  // registered vector, off the draw.
+  function [BSLC_RP_W-1:0] make_rptr_vec;
+    input [BANKS-1:0] vec;
+    input [ROW_W-1:0] row;
+    reg [WAYS-1:0] way_vec;
+    integer i;
+    begin
+      way_vec = vec[WAYS-1:0] | vec[BANKS-1:WAYS];
+      make_rptr_vec = {BSLC_RP_W{1'b0}};
+      make_rptr_vec[BSLC_RP_VALID_BIT] = 1'b1;
+      make_rptr_vec[BSLC_RP_SKEW_BIT] = |vec[BANKS-1:WAYS];
+      for (i = 0; i < WAYS; i = i + 1) begin
+        make_rptr_vec[BSLC_RP_WAY_LSB+:4] = make_rptr_vec[BSLC_RP_WAY_LSB+:4] |
+            ({4{way_vec[i]}} & i[3:0]);
+      end
+      for (i = 0; i < ROW_W; i = i + 1) begin
+        make_rptr_vec[BSLC_RP_ROW_LSB+i] = row[i];
+      end
+    end
+  endfunction
+
+  reg [4:0] dc_pick_bank;
+  always @* begin
+    dc_pick_bank = 5'd0;
+    for (k = 0; k < BANKS; k = k + 1) begin
+      dc_pick_bank = dc_pick_bank | ({5{dc_pick_vec_q[k]}} & k[4:0]);
+    end
+  end
+
+  wire dc_pick_skew = |dc_pick_vec_q[BANKS-1:WAYS];
+  wire [ROW_W-1:0] dc_pick_row = dc_pick_skew ? dc_rows_q[ROW_W*WAYS+:ROW_W] : dc_rows_q[0+:ROW_W];
+  assign sctl_mshr_bank_s8 = dc_pick_bank;
+  assign sctl_mshr_row_s8 = dc_pick_row;
+  assign sctl_rp_waddr_s8 = dc_rp_waddr_q | (dc_fill_fptr_q[DENT_W-1:0] & {DENT_W{dc_rp_fill_q}});
+  assign sctl_rp_wdata_s8 = dc_rp_pick_q ? make_rptr_vec(dc_pick_vec_q, dc_pick_row) :
+      dc_rp_wdata_q;
+
   // S8 ACTIONS
   // A hit whose data entry turned out held at S7 is dropped here as a retry
-  // with that holder, the same way as a replay after a tag error.
+  // with that holder, the same way as a replay after a tag error, and so is
+  // an allocating miss that found no candidate.
   wire dc_late = dc_hit_check_q && dlock_hit_s8;
-  wire dc_drop = dc_replay_q || dc_late;
+  wire dc_drop = dc_replay_q || dc_late || dc_no_fill_q;
   wire dc_keep = !dc_drop;
 
   assign sctl_act_s8 = dc_drop ? SCTL_ACT_RETRY : dc_act_q;

@@ -230,8 +230,6 @@ module bslc_sctl_dec_decide #(
   wire [BANKS-1:0] lk_vic_vec;
   wire lk_any_unlocked;
   wire [BANKS-1:0] lk_pick_vec;
-  wire [4:0] lk_pick_bank;
-  wire [ROW_W-1:0] lk_pick_row;
   wire [TE_W-1:0] lk_pick_ent;
   wire lk_pick_dirty;
   wire lk_rp_single;
@@ -279,8 +277,6 @@ module bslc_sctl_dec_decide #(
       .lk_vic_held     (lk_vic_held),
       .lk_any_unlocked (lk_any_unlocked),
       .lk_pick_vec     (lk_pick_vec),
-      .lk_pick_bank    (lk_pick_bank),
-      .lk_pick_row     (lk_pick_row),
       .lk_pick_ent     (lk_pick_ent),
       .lk_pick_dirty   (lk_pick_dirty),
       .lk_rp_single    (lk_rp_single),
@@ -422,6 +418,9 @@ module bslc_sctl_dec_decide #(
   wire lk_hit_check;
   wire lk_draw_use;
   wire lk_rp_we;
+  wire lk_rp_fill;
+  wire lk_rp_pick;
+  wire lk_no_fill;
   // A build with fewer data entries uses the low bits of the address.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [FPTR_W-1:0] lk_rp_waddr;
@@ -475,8 +474,6 @@ module bslc_sctl_dec_decide #(
       .lk_vic_any             (lk_vic_any),
       .lk_vic_held            (lk_vic_held),
       .lk_any_unlocked        (lk_any_unlocked),
-      .lk_pick_vec            (lk_pick_vec),
-      .lk_pick_row            (lk_pick_row),
       .lk_pick_ent            (lk_pick_ent),
       .lk_rp_double           (lk_rp_double),
       .lk_owner_vec           (lk_owner_vec),
@@ -530,7 +527,9 @@ module bslc_sctl_dec_decide #(
       .lk_draw_use            (lk_draw_use),
       .lk_rp_we               (lk_rp_we),
       .lk_rp_waddr            (lk_rp_waddr),
+      .lk_rp_fill             (lk_rp_fill),
       .lk_rp_wdata            (lk_rp_wdata),
+      .lk_rp_pick             (lk_rp_pick),
       .lk_pass_release        (lk_pass_release),
       .lk_pass_wait           (lk_pass_wait),
       .lk_evict_done          (lk_evict_done),
@@ -538,6 +537,7 @@ module bslc_sctl_dec_decide #(
       .lk_cap_abandon         (lk_cap_abandon),
       .lk_move_ok             (lk_move_ok),
       .lk_trk_write           (lk_trk_write),
+      .lk_no_fill             (lk_no_fill),
       .lk_bank_entry          (lk_bank_entry),
       .lk_alt_vec             (lk_alt_vec),
       .lk_q1_rec              (lk_q1_rec),
@@ -694,8 +694,6 @@ module bslc_sctl_dec_decide #(
       .lk_mshr_install_s7    (lk_mshr_install),
       .lk_mshr_evict_s7      (lk_mshr_evict),
       .lk_mshr_idx_s7        (mshr_free_idx),
-      .lk_pick_bank_s7       (lk_pick_bank),
-      .lk_pick_row_s7        (lk_pick_row),
       .lk_fill_fptr_s7       (lk_fill_fptr),
       .lk_q1_valid_s7        (lk_q1_valid),
       .lk_q1_pick_s7         (lk_q1_pick),
@@ -715,7 +713,10 @@ module bslc_sctl_dec_decide #(
       .lk_draw_dent_s7       (draw_dent_s7),
       .lk_rp_we_s7           (lk_rp_we),
       .lk_rp_waddr_s7        (lk_rp_waddr[DENT_W-1:0]),
+      .lk_rp_fill_s7         (lk_rp_fill),
       .lk_rp_wdata_s7        (lk_rp_wdata),
+      .lk_rp_pick_s7         (lk_rp_pick),
+      .lk_no_fill_s7         (lk_no_fill),
       .lk_pass_release_s7    (lk_pass_release),
       .lk_pass_wait_s7       (lk_pass_wait),
       .lk_evict_done_s7      (lk_evict_done),

@@ -35,8 +35,6 @@ module bslc_sctl_dec_decide_chain #(
     input             lk_vic_any,
     input             lk_vic_held,
     input             lk_any_unlocked,
-    input [     23:0] lk_pick_vec,
-    input [ROW_W-1:0] lk_pick_row,
     // The valid, dirty and epoch bits of the picked entry arrive apart.
     /* verilator lint_off UNUSEDSIGNAL */
     input [     52:0] lk_pick_ent,
@@ -101,7 +99,9 @@ module bslc_sctl_dec_decide_chain #(
     output reg             lk_draw_use,
     output reg             lk_rp_we,
     output reg [     13:0] lk_rp_waddr,
+    output reg             lk_rp_fill,
     output reg [     15:0] lk_rp_wdata,
+    output reg             lk_rp_pick,
     output reg             lk_pass_release,
     output reg             lk_pass_wait,
     output reg             lk_evict_done,
@@ -109,6 +109,7 @@ module bslc_sctl_dec_decide_chain #(
     output reg             lk_cap_abandon,
     output reg             lk_move_ok,
     output reg             lk_trk_write,
+    output                 lk_no_fill,
     output reg [24*53-1:0] lk_bank_entry,
     output     [     23:0] lk_alt_vec,
     output     [    101:0] lk_q1_rec,
@@ -188,28 +189,6 @@ module bslc_sctl_dec_decide_chain #(
     end
   endfunction
 
-  // The pointer of a drawn bank is built from the one-hot vector, so no
-  // encode and subtract follow the draw.
-  function [BSLC_RP_W-1:0] make_rptr_vec;
-    input [BANKS-1:0] vec;
-    input [ROW_W-1:0] row;
-    reg [WAYS-1:0] way_vec;
-    integer i;
-    begin
-      way_vec = vec[WAYS-1:0] | vec[BANKS-1:WAYS];
-      make_rptr_vec = {BSLC_RP_W{1'b0}};
-      make_rptr_vec[BSLC_RP_VALID_BIT] = 1'b1;
-      make_rptr_vec[BSLC_RP_SKEW_BIT] = |vec[BANKS-1:WAYS];
-      for (i = 0; i < WAYS; i = i + 1) begin
-        make_rptr_vec[BSLC_RP_WAY_LSB+:4] = make_rptr_vec[BSLC_RP_WAY_LSB+:4] |
-            ({4{way_vec[i]}} & i[3:0]);
-      end
-      for (i = 0; i < ROW_W; i = i + 1) begin
-        make_rptr_vec[BSLC_RP_ROW_LSB+i] = row[i];
-      end
-    end
-  endfunction
-
   function [SCTL_Q_W-1:0] make_q;
     input dop;
     input [3:0] kind;
@@ -279,8 +258,29 @@ module bslc_sctl_dec_decide_chain #(
   wire [SCTL_Q_W-1:0] lk_vic_rd_q = make_q(1'b1, SCTL_DOP_VICTIM_RD, {FPTR_W{1'b0}}, 6'd0,
                                            {BSLC_TAG_W{1'b0}}, 1'b1, {BSLC_PART_W{1'b0}}, Q_LOCK);
 
+  // NO CANDIDATE
+  // An allocating miss without a candidate is dropped at S8 as a retry, so
+  // that the victim draw, which settles last, reaches one register and not
+  // every output of the chain. An invalid tag without a ready draw, or a
+  // victim whose entry is held, replays at once and draws again. Otherwise
+  // the op waits for a holder of a candidate, or for the stopped row.
+  reg [SCTL_DEC_HSEL_W-1:0] lk_no_fill_sel;
+  always @* begin
+    lk_no_fill_sel = {SCTL_DEC_HSEL_W{1'b0}};
+    if (lk_fill_inv || lk_vic_any) begin
+      lk_no_fill_sel = {SCTL_DEC_HSEL_W{1'b0}};
+    end else if (mshr_loc_lock_s7 != {BANKS{1'b0}}) begin
+      lk_no_fill_sel[SCTL_DEC_HSEL_LOC] = 1'b1;
+    end else if (trk_loc_match_s7 != {TRACKERS{1'b0}}) begin
+      lk_no_fill_sel[SCTL_DEC_HSEL_TRK_LOC] = 1'b1;
+    end else if (lk_any_unlocked) begin
+      lk_no_fill_sel[SCTL_DEC_HSEL_ROW] = 1'b1;
+    end
+  end
+
   // DECISION
   reg lk_fill_reach;
+  assign lk_no_fill = lk_fill_reach && !lk_has_fill;
 
   always @* begin
     lk_fill_reach   = 1'b0;
@@ -304,8 +304,10 @@ module bslc_sctl_dec_decide_chain #(
     lk_hit_check    = 1'b0;
     lk_draw_use     = 1'b0;
     lk_rp_we        = 1'b0;
-    lk_rp_waddr     = lk_pick_fptr;
-    lk_rp_wdata     = make_rptr_vec(lk_pick_vec, lk_pick_row);
+    lk_rp_waddr     = {FPTR_W{1'b0}};
+    lk_rp_fill      = 1'b0;
+    lk_rp_wdata     = {BSLC_RP_W{1'b0}};
+    lk_rp_pick      = 1'b1;
     lk_pass_release = 1'b0;
     lk_pass_wait    = 1'b0;
     lk_evict_done   = 1'b0;
@@ -352,6 +354,7 @@ module bslc_sctl_dec_decide_chain #(
           lk_rp_we      = 1'b1;
           lk_rp_waddr   = lk_evict_dent;
           lk_rp_wdata   = make_rptr(lk_own_bank, lk_own_row);
+          lk_rp_pick    = 1'b0;
           lk_q2_valid   = 1'b1;
           if (!lk_write) begin
             lk_q2 = make_q(1'b0, SCTL_DOP_RD_HIT, lk_evict_dent, lk_ref, lk_tag, 1'b0, lk_part,
@@ -483,7 +486,8 @@ module bslc_sctl_dec_decide_chain #(
       lk_poison_clear = lk_poisoned;
       lk_mshr_install = 1'b1;
       lk_we_sel[SCTL_DEC_WSEL_PICK] = 1'b1;
-      lk_rp_waddr     = lk_fill_fptr;
+      lk_rp_fill      = 1'b1;
+      lk_hold_sel     = lk_no_fill_sel;
       lk_draw_use     = lk_fill_inv;
       lk_q1           = lk_vic_rd_q;
       lk_q1_pick      = 1'b1;
@@ -534,39 +538,6 @@ module bslc_sctl_dec_decide_chain #(
       end else begin
         lk_q2 =
             make_q(1'b1, SCTL_DOP_WR_AROUND, {FPTR_W{1'b0}}, 6'd0, lk_tag, 1'b0, lk_part, Q_LOCK);
-      end
-    end
-
-    // NO CANDIDATE
-    // Tested after the chain and not in it, because the victim draw arrives
-    // last. An allocating miss without a candidate drops what the chain
-    // built, but leaves the fields of the queue entries and the pointer
-    // write, whose valid flags are dropped. An invalid tag without a ready
-    // draw, or a victim whose entry is held, replays at once and draws
-    // again. Otherwise the op waits for a holder of a candidate, or for the
-    // stopped row.
-    if (lk_fill_reach && !lk_has_fill) begin
-      lk_ev_miss      = 1'b0;
-      lk_poison_clear = 1'b0;
-      lk_mshr_install = 1'b0;
-      lk_we_sel       = {SCTL_DEC_WSEL_W{1'b0}};
-      lk_draw_use     = 1'b0;
-      lk_q1_valid     = 1'b0;
-      lk_q1_dirty     = 1'b0;
-      lk_mshr_alloc   = 1'b0;
-      lk_mshr_evict   = 1'b0;
-      lk_q2_valid     = 1'b0;
-      lk_rp_we        = 1'b0;
-      lk_act_retry    = 1'b1;
-      lk_hold_sel     = {SCTL_DEC_HSEL_W{1'b0}};
-      if (lk_fill_inv || lk_vic_any) begin
-        lk_hold_sel = {SCTL_DEC_HSEL_W{1'b0}};
-      end else if (mshr_loc_lock_s7 != {BANKS{1'b0}}) begin
-        lk_hold_sel[SCTL_DEC_HSEL_LOC] = 1'b1;
-      end else if (trk_loc_match_s7 != {TRACKERS{1'b0}}) begin
-        lk_hold_sel[SCTL_DEC_HSEL_TRK_LOC] = 1'b1;
-      end else if (lk_any_unlocked) begin
-        lk_hold_sel[SCTL_DEC_HSEL_ROW] = 1'b1;
       end
     end
   end

@@ -45,8 +45,6 @@ module bslc_sctl_dec_lookup #(
 
     // chosen location and its stored entry
     output [     23:0] lk_pick_vec,
-    output [      4:0] lk_pick_bank,
-    output [ROW_W-1:0] lk_pick_row,
     output [     52:0] lk_pick_ent,
     output             lk_pick_dirty,
 
@@ -370,23 +368,16 @@ module bslc_sctl_dec_lookup #(
 
   reg [TE_W-1:0] lk_pick_ent_c;
   reg [TE_W-1:0] lk_own_ent_c;
-  reg [4:0] lk_pick_bank_c;
-  reg lk_pick_skew;
   always @* begin
-    lk_pick_ent_c  = {TE_W{1'b0}};
-    lk_own_ent_c   = {TE_W{1'b0}};
-    lk_pick_bank_c = 5'd0;
+    lk_pick_ent_c = {TE_W{1'b0}};
+    lk_own_ent_c  = {TE_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
-      lk_pick_ent_c  = lk_pick_ent_c | ({TE_W{lk_pick_vec_c[b]}} & lk_ent[TE_W*b+:TE_W]);
-      lk_own_ent_c   = lk_own_ent_c | ({TE_W{lk_own_vec_c[b]}} & lk_ent[TE_W*b+:TE_W]);
-      lk_pick_bank_c = lk_pick_bank_c | ({5{lk_pick_vec_c[b]}} & b[4:0]);
+      lk_pick_ent_c = lk_pick_ent_c | ({TE_W{lk_pick_vec_c[b]}} & lk_ent[TE_W*b+:TE_W]);
+      lk_own_ent_c  = lk_own_ent_c | ({TE_W{lk_own_vec_c[b]}} & lk_ent[TE_W*b+:TE_W]);
     end
-    lk_pick_skew = |lk_pick_vec_c[BANKS-1:WAYS];
   end
 
   assign lk_pick_vec   = lk_pick_vec_c;
-  assign lk_pick_bank  = lk_pick_bank_c;
-  assign lk_pick_row   = lk_rows_s7[ROW_W*lk_pick_skew+:ROW_W];
   assign lk_pick_ent   = lk_pick_ent_c;
   assign lk_pick_dirty = |(lk_pick_vec_c & lk_valid_c & lk_dirty_c);
   assign lk_own_fields = lk_own_ent_c[BSLC_TE_FPTR_LSB-1:0];
