@@ -56,6 +56,7 @@ module bslc_sctl_dec_commit #(
 
     // tag entries and their rows
     input [   24*53-1:0] lk_bank_entry_s7,
+    input                lk_entry_draw_s7,
     input [24*ROW_W-1:0] lk_bank_rows_s7,
     input [        23:0] lk_alt_vec_s7,
     input [   ROW_W-1:0] lk_alt_row_s7,
@@ -124,7 +125,7 @@ module bslc_sctl_dec_commit #(
     output                    sctl_ev_hit_s8,
     output                    sctl_ev_miss_s8,
     output     [        23:0] sctl_tag_we_s8,
-    output reg [   24*53-1:0] sctl_tag_entry_s8,
+    output     [   24*53-1:0] sctl_tag_entry_s8,
     output     [24*ROW_W-1:0] sctl_tag_waddr_s8,
     output     [    24*5-1:0] sctl_owner_s8,
     output                    sctl_mshr_alloc_s8,
@@ -244,6 +245,7 @@ module bslc_sctl_dec_commit #(
   reg dc_cap_abandon_q;
   reg dc_trk_write_q;
   reg dc_no_fill_q;
+  reg dc_entry_draw_q;
   reg dc_rp_fill_q;
   reg dc_rp_pick_q;
 
@@ -286,6 +288,7 @@ module bslc_sctl_dec_commit #(
       dc_cap_abandon_q  <= 1'b0;
       dc_trk_write_q    <= 1'b0;
       dc_no_fill_q      <= 1'b0;
+      dc_entry_draw_q   <= 1'b0;
       dc_rp_fill_q      <= 1'b0;
       dc_rp_pick_q      <= 1'b0;
     end else begin
@@ -327,6 +330,7 @@ module bslc_sctl_dec_commit #(
       dc_cap_abandon_q <= lk_cap_abandon_s7;
       dc_trk_write_q <= lk_valid_s7 && lk_commit && lk_trk_write_s7;
       dc_no_fill_q <= lk_valid_s7 && lk_no_fill_s7;
+      dc_entry_draw_q <= lk_entry_draw_s7;
       dc_rp_fill_q <= lk_rp_fill_s7;
       dc_rp_pick_q <= lk_rp_pick_s7;
     end
@@ -360,6 +364,7 @@ module bslc_sctl_dec_commit #(
   reg                   dc_pick_dirty_q;
   reg [   SCTL_Q_W-1:0] dc_q1_q;
   reg [     DENT_W-1:0] dc_rp_waddr_q;
+  reg [ BANKS*TE_W-1:0] dc_tag_entry_q;
   reg [  BSLC_RP_W-1:0] dc_rp_wdata_q;
   reg [   SCTL_Q_W-1:0] dc_q2_q;
 
@@ -406,11 +411,11 @@ module bslc_sctl_dec_commit #(
     dc_rp_wdata_q <= lk_rp_wdata_s7;
     for (b = 0; b < BANKS; b = b + 1) begin
       if (lk_ecc_double_s7[b] || lk_retire_s7[b]) begin
-        sctl_tag_entry_s8[TE_W*b+:TE_W] <= {TE_W{1'b0}};
+        dc_tag_entry_q[TE_W*b+:TE_W] <= {TE_W{1'b0}};
       end else if (lk_ecc_single_s7[b]) begin
-        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_corr_s7[TE_W*b+:TE_W];
+        dc_tag_entry_q[TE_W*b+:TE_W] <= lk_corr_s7[TE_W*b+:TE_W];
       end else begin
-        sctl_tag_entry_s8[TE_W*b+:TE_W] <= lk_bank_entry_s7[TE_W*b+:TE_W];
+        dc_tag_entry_q[TE_W*b+:TE_W] <= lk_bank_entry_s7[TE_W*b+:TE_W];
       end
     end
   end
@@ -477,6 +482,28 @@ module bslc_sctl_dec_commit #(
       ({SCTL_GEN_W{dc_sel_wbt}} & dc_wbt_gen_q) |
       ({SCTL_GEN_W{dc_sel_trk_line}} & dc_trk_gen_pad[2*dc_trk_line_holder_q+:2]) |
       ({SCTL_GEN_W{dc_sel_trk_loc}} & dc_trk_gen_pad[2*dc_trk_loc_holder_q+:2]);
+
+  // TAG ENTRIES
+  // A fill into an invalid tag puts the drawn entry into every bank that
+  // read no error. Only the picked bank is written.
+  localparam FPTR_W = BSLC_DATA_IDX_W;
+  reg [FPTR_W-1:0] dc_draw_fptr;
+  always @* begin
+    dc_draw_fptr = {FPTR_W{1'b0}};
+    for (k = 0; k < DENT_W; k = k + 1) begin
+      dc_draw_fptr[k] = sctl_redraw_dent_s8[k];
+    end
+  end
+  genvar e;
+  generate
+    for (e = 0; e < BANKS; e = e + 1) begin : g_entry
+      wire entry_draw = dc_entry_draw_q && !dc_err_q[e];
+      assign sctl_tag_entry_s8[TE_W*e+:TE_W] = {
+        entry_draw ? dc_draw_fptr : dc_tag_entry_q[TE_W*e+BSLC_TE_FPTR_LSB+:FPTR_W],
+        dc_tag_entry_q[TE_W*e+:BSLC_TE_FPTR_LSB]
+      };
+    end
+  endgenerate
 
   // PICKED LOCATION
   // The bank, row and reverse pointer of the pick are built here from the

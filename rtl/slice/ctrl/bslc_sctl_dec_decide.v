@@ -434,6 +434,7 @@ module bslc_sctl_dec_decide #(
   wire lk_move_ok;
   wire lk_trk_write;
   wire [BANKS*TE_W-1:0] lk_bank_entry;
+  wire lk_entry_draw;
   wire [BANKS-1:0] lk_alt_vec;
   wire [SCTL_Q_W-1:0] lk_q1_rec;
   wire [SCTL_Q_W-1:0] lk_q2_rec;
@@ -539,6 +540,7 @@ module bslc_sctl_dec_decide #(
       .lk_trk_write           (lk_trk_write),
       .lk_no_fill             (lk_no_fill),
       .lk_bank_entry          (lk_bank_entry),
+      .lk_entry_draw          (lk_entry_draw),
       .lk_alt_vec             (lk_alt_vec),
       .lk_q1_rec              (lk_q1_rec),
       .lk_q2_rec              (lk_q2_rec),
@@ -682,6 +684,7 @@ module bslc_sctl_dec_decide #(
       .lk_move_vec_s7        (lk_vic_vec | lk_trk_vec),
       .lk_pick_vec_s7        (lk_pick_vec),
       .lk_bank_entry_s7      (lk_bank_entry),
+      .lk_entry_draw_s7      (lk_entry_draw),
       .lk_bank_rows_s7       (lk_bank_rows),
       .lk_alt_vec_s7         (lk_alt_vec),
       .lk_alt_row_s7         (lk_cap_row),

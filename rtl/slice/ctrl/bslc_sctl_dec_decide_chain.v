@@ -111,6 +111,7 @@ module bslc_sctl_dec_decide_chain #(
     output reg             lk_trk_write,
     output                 lk_no_fill,
     output reg [24*53-1:0] lk_bank_entry,
+    output                 lk_entry_draw,
     output     [     23:0] lk_alt_vec,
     output     [    101:0] lk_q1_rec,
     output     [    101:0] lk_q2_rec,
@@ -548,14 +549,14 @@ module bslc_sctl_dec_decide_chain #(
   // Banks that are not written keep the stored entry, which a capture takes.
   // A fill into a victim takes the victim's own data entry, so each bank
   // uses its stored pointer. Only the picked bank is written, and the
-  // pointer picked across the banks stays off this path.
-  reg [   BANKS-1:0] lk_bank_epoch;
-  reg [  FPTR_W-1:0] lk_bank_fill_fptr;
+  // pointer picked across the banks stays off this path. A fill into an
+  // invalid tag takes the drawn entry instead, which the commit record puts
+  // in at S8 (lk_entry_draw), because the choice between the two waits for
+  // the candidate pools.
+  reg [BANKS-1:0] lk_bank_epoch;
   always @* begin
     for (b = 0; b < BANKS; b = b + 1) begin
       lk_bank_epoch[b] = (b < WAYS) ? lk_epoch_s7[0] : lk_epoch_s7[1];
-      lk_bank_fill_fptr = lk_fill_inv ? lk_draw_fptr :
-          lk_ent[TE_W*b+BSLC_TE_FPTR_LSB+:FPTR_W];
       if (lk_evict) begin
         lk_bank_entry[TE_W*b+:TE_W] = lk_rp_double ? {lk_draw_fptr, lk_own_fields} : {TE_W{1'b0}};
       end else if (lk_inval || (lk_move && lk_trk_vec[b])) begin
@@ -572,11 +573,14 @@ module bslc_sctl_dec_decide_chain #(
       end else if (lk_hit) begin
         lk_bank_entry[TE_W*b+:TE_W] = lk_ent[TE_W*b+:TE_W] | lk_dirty_bit;
       end else begin
-        lk_bank_entry[TE_W*b+:TE_W] =
-            make_entry(1'b1, lk_write, lk_bank_epoch[b], lk_part, lk_tag, lk_bank_fill_fptr);
+        lk_bank_entry[TE_W*b+:TE_W] = make_entry(1'b1, lk_write, lk_bank_epoch[b], lk_part, lk_tag,
+                                                 lk_ent[TE_W*b+BSLC_TE_FPTR_LSB+:FPTR_W]);
       end
     end
   end
+
+  assign lk_entry_draw = !lk_evict && !lk_inval && !lk_pass && !lk_move && !lk_capture && !lk_hit &&
+      lk_fill_inv;
 
   // The source of a move is written at its captured row, off the read rows.
   assign lk_alt_vec = lk_move ? lk_trk_vec : {BANKS{1'b0}};
