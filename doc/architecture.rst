@@ -502,8 +502,9 @@ that the random byte picks among ``k`` candidates, ``floor(r * k / 256)``, is
 read from a table built from ``r`` alone beside the counts, and a candidate is
 drawn when its rank equals the entry of its pool's count. Whether an
 allocating miss has a usable candidate is tested after the rest of the
-decision, because the draw is the last input to settle. A miss without one
-replays.
+decision, because the draw is the last input to settle. The result is
+registered on its own, and a miss without a candidate is dropped at S8 as a
+retry, in the same way as a hit whose data entry is held (below).
 
 Line and location locks are compared at S6 and registered, as in the skewed
 build. The forward pointer of a hit exists only in the tag register, so its
@@ -513,6 +514,47 @@ pushed to the retry FIFO with that holder, in the same way as a replay after
 a tag error. The flag is a register and gates only write enables, queue
 pushes and counts, so no path runs from a RAM through the compare into
 another RAM.
+
+The decision chain ends in one-hot choices, which are registered for S8
+beside the values they choose between:
+
+* the holder of a retry, which is an older retry entry of the line, the
+  MSHR of the line or of the location, the writeback tracker, the
+  relocation tracker of the line or of the location, or the stopped row,
+  with every candidate's index registered;
+* the bank vector that the commit writes, which is the hit, the picked
+  location, the owner or the own tag of an evict pass, the two banks of a
+  move, or the result of a maintenance step, with every vector registered.
+
+At S8 the commit record builds the tag write enables and the holder's kind,
+index and generation from these registers, so no write enable depends on
+the tag register through the compare and the decision in one cycle, and the
+chain does not end in a wide multiplexer.
+
+What the pick decides is also put together at S8, from registers that the
+draw feeds directly and not through the chain:
+
+* the bank and row of the picked location and its reverse pointer, from the
+  registered pick vector and rows;
+* the location, tag and partition of a victim read, and whether it is
+  queued at all, from the registered fields and dirty bit of the pick;
+* the location of a fill's data op and its reverse-pointer address, from
+  the registered fill location;
+* the forward pointer of a fill into an invalid tag, which is the drawn
+  entry, put into every bank that read no error.
+
+The writeback-tracker and data-op counts that an op hands back are worked
+out at S8 from its registered queue entries.
+
+The generation of an MSHR or a relocation tracker is read at S8 from its
+registered array by the registered index. It is the value that a read at S7
+would give. An MSHR that S6 saw holding is picked as free only after its
+release shows at S7, so a new allocation of it steps the generation at the
+S8 of a later op. A row capture is issued only while every tracker is free,
+and it takes eight stages to commit, so no tracker that S6 saw holding is
+captured again by S8. A writeback tracker can be freed and taken again two
+cycles apart, so its generation is read at S7 and registered, as is that of
+an older retry entry.
 
 .. list-table::
    :header-rows: 1
@@ -1288,6 +1330,10 @@ another.
 * An op that read a tag error has its own write enables cleared at S7, so
   the S8 replay flag does not fan out into the bank enables and the
   occupancy counters. Each counter adds one signed change per commit.
+* In the decoupled build the decision chain ends in registered one-hot
+  choices of the holder and of the bank vector to write, and what the pick
+  decides is put together at S8, so the victim draw and the decision chain
+  each end in registers of their own (Decoupled lookup and decision).
 * S0 chooses its op without the room check and the credits. The grant
   still needs both, and whenever a choice is held back for them nothing
   below it is granted either, so the op of every grant is unchanged. The
