@@ -183,9 +183,9 @@ misses.
 | Run | Target | Result | Make target |
 |---|---|---|---|
 | Whole design, skewed build | no negative slack on the ideal-clock path reports | not met: -2.2 ps with 17 endpoints below zero (total -22.8 ps), 1,391,139 cells (298,550 registers), all from the S7 op into the S8 data-op record of the decision. The best figure so far, from -84 ps | `make synth` |
-| Whole design, decoupled build | as above | not met: -86.9 ps with 58 endpoints below zero (total -2,526 ps), 1,475,950 cells (276,172 registers). Worst from a writeback-tracker release through the S0 op choice into the first IDF stage, then from the tag RAM output into the write enables of the decoupled commit (-74 ps). The best figure so far, from -267 ps | `make synth-decoupled` |
+| Whole design, decoupled build | as above | not met on 9fc7485: -34.9 ps with 23 endpoints below zero (total -336.5 ps), 1,479,305 cells (276,850 registers), peak memory 4.96 GB. Worst from a writeback-tracker release through the S0 op choice into the first IDF stage, then in the decoupled commit record the forward-pointer field of a tag entry (-12.2 ps) and the pick's reverse pointer (-11.9 ps), both built at S8 from 60820bf on. No write enable of the decoupled commit is among the 400 worst endpoints. The best figure so far, from -86.9 ps on 20d0f9f | `make synth-decoupled` |
 | One skewed slice at 128 KiB | as above | met: +72.7 ps, no endpoint below zero, 312,042 cells (65,620 registers) | `make synth-slice` |
-| One decoupled slice at 128 KiB | as above | not met: -100.5 ps with 2 endpoints below zero, both in the holder generation of the decoupled commit record, 351,938 cells (67,359 registers). The reverse-pointer write (-3,595 ps on 1b00765) now goes through the RAM wrapper's write stage and is not among the 400 worst endpoints | `make synth-slice-decoupled` |
+| One decoupled slice at 128 KiB | as above | met on bc69e7c: +63.8 ps, no endpoint below zero, 350,118 cells (67,564 registers). The worst endpoint is the tag field of the first queue entry of the decoupled commit record (an evict pass's victim read), and the S7 decision chain itself is not among the 400 worst endpoints | `make synth-slice-decoupled` |
 | Layout of one skewed slice at 128 KiB, both corners | every net routed, no router violation, setup and hold met at WC and BC | met: no router violation; WC setup +513.9 ps and hold +45.8 ps, BC setup +1,320.8 ps and hold +8.7 ps | `make pnr` |
 | Layout of one decoupled slice at 128 KiB, both corners | as above | met: no router violation; WC setup +483.5 ps and hold +26.7 ps, BC setup +1,349.2 ps and hold +1.7 ps | `make pnr-decoupled` |
 | Routed skewed slice against its synthesized netlist | proof | proved | `make equiv-route` |
@@ -193,10 +193,12 @@ misses.
 | Synthesized slices against the RTL, unit by unit | every unit proved | met: all 22 units of the skewed slice and all 24 of the decoupled one, then both slice tops with the units as boxes | `make equiv-synth` |
 | One top-level test (`rnd`) on the synthesized netlist of the skewed top at 64 rows, from X | passes, every control output known after initialization | met: passed, 8,004 cycles checked, none unknown | `make gls` |
 
-Every figure of this table is of the RTL of revision 20d0f9f (the RTL of
-later revisions is the same), except `make gls`, which ran on 0c33a69
-because its testbench needed the owner-record backdoor left out of the
-netlist build. Synthesis keeps the slice's units as modules, and the
+Every figure of this table is of the RTL of revision 20d0f9f, except
+`make gls`, which ran on 0c33a69 because its testbench needed the
+owner-record backdoor left out of the netlist build, and the two decoupled
+synthesis rows, whose revisions they give. Those revisions change the
+decoupled slice control, and the decoupled layout and both equivalence rows
+of the decoupled slice were not rerun on them. Synthesis keeps the slice's units as modules, and the
 layouts take those netlists. On 8 cores shared with other runs, `make pnr`
 took 32 minutes of wall time and 37 CPU minutes, `make pnr-decoupled` 40 and
 48, `make equiv-synth` 22 and 21 for both builds, and `make synth` and
