@@ -96,7 +96,6 @@ module bslc_sctl_dec_commit #(
     input [DENT_W-1:0] lk_rp_waddr_s7,
     input              lk_rp_fill_s7,
     input [      15:0] lk_rp_wdata_s7,
-    input              lk_rp_pick_s7,
     input              lk_no_fill_s7,
     input              lk_pass_release_s7,
     input              lk_pass_wait_s7,
@@ -205,6 +204,33 @@ module bslc_sctl_dec_commit #(
   wire lk_q1_use = lk_commit && lk_q1_valid_s7;
   wire lk_q2_use = lk_commit && lk_q2_valid_s7;
 
+  // PICK POINTER
+  // The reverse pointer of the picked location is built from the pick beside
+  // the decision, and only an evict pass writes another one.
+  function [BSLC_RP_W-1:0] make_rptr_vec;
+    input [BANKS-1:0] vec;
+    input [ROW_W-1:0] row;
+    reg [WAYS-1:0] way_vec;
+    integer i;
+    begin
+      way_vec = vec[WAYS-1:0] | vec[BANKS-1:WAYS];
+      make_rptr_vec = {BSLC_RP_W{1'b0}};
+      make_rptr_vec[BSLC_RP_VALID_BIT] = 1'b1;
+      make_rptr_vec[BSLC_RP_SKEW_BIT] = |vec[BANKS-1:WAYS];
+      for (i = 0; i < WAYS; i = i + 1) begin
+        make_rptr_vec[BSLC_RP_WAY_LSB+:4] = make_rptr_vec[BSLC_RP_WAY_LSB+:4] |
+            ({4{way_vec[i]}} & i[3:0]);
+      end
+      for (i = 0; i < ROW_W; i = i + 1) begin
+        make_rptr_vec[BSLC_RP_ROW_LSB+i] = row[i];
+      end
+    end
+  endfunction
+
+  wire lk_pick_skew = |lk_pick_vec_s7[BANKS-1:WAYS];
+  wire [ROW_W-1:0] lk_pick_row = lk_pick_skew ? lk_bank_rows_s7[ROW_W*WAYS+:ROW_W] :
+      lk_bank_rows_s7[0+:ROW_W];
+
   // DECISION REGISTERS
   // The decision and the replay flag are registered apart. An op that read
   // a tag entry with a nonzero syndrome drops its decision at S8, writes the
@@ -247,7 +273,6 @@ module bslc_sctl_dec_commit #(
   reg dc_no_fill_q;
   reg dc_entry_draw_q;
   reg dc_rp_fill_q;
-  reg dc_rp_pick_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,7 +315,6 @@ module bslc_sctl_dec_commit #(
       dc_no_fill_q      <= 1'b0;
       dc_entry_draw_q   <= 1'b0;
       dc_rp_fill_q      <= 1'b0;
-      dc_rp_pick_q      <= 1'b0;
     end else begin
       sctl_valid_s8 <= lk_valid_s7;
       dc_replay_q <= lk_valid_s7 && lk_tag_err && !lk_act_squash_s7;
@@ -332,7 +356,6 @@ module bslc_sctl_dec_commit #(
       dc_no_fill_q <= lk_valid_s7 && lk_no_fill_s7;
       dc_entry_draw_q <= lk_entry_draw_s7;
       dc_rp_fill_q <= lk_rp_fill_s7;
-      dc_rp_pick_q <= lk_rp_pick_s7;
     end
   end
 
@@ -408,7 +431,7 @@ module bslc_sctl_dec_commit #(
     sctl_cap_vec_s8 <= lk_cap_vec_s7;
     sctl_move_dirty_s8 <= lk_move_dirty_s7;
     dc_rp_waddr_q <= lk_rp_waddr_s7;
-    dc_rp_wdata_q <= lk_rp_wdata_s7;
+    dc_rp_wdata_q <= lk_evict_s7 ? lk_rp_wdata_s7 : make_rptr_vec(lk_pick_vec_s7, lk_pick_row);
     for (b = 0; b < BANKS; b = b + 1) begin
       if (lk_ecc_double_s7[b] || lk_retire_s7[b]) begin
         dc_tag_entry_q[TE_W*b+:TE_W] <= {TE_W{1'b0}};
@@ -506,27 +529,8 @@ module bslc_sctl_dec_commit #(
   endgenerate
 
   // PICKED LOCATION
-  // The bank, row and reverse pointer of the pick are built here from the
-  // registered vector, off the draw.
-  function [BSLC_RP_W-1:0] make_rptr_vec;
-    input [BANKS-1:0] vec;
-    input [ROW_W-1:0] row;
-    reg [WAYS-1:0] way_vec;
-    integer i;
-    begin
-      way_vec = vec[WAYS-1:0] | vec[BANKS-1:WAYS];
-      make_rptr_vec = {BSLC_RP_W{1'b0}};
-      make_rptr_vec[BSLC_RP_VALID_BIT] = 1'b1;
-      make_rptr_vec[BSLC_RP_SKEW_BIT] = |vec[BANKS-1:WAYS];
-      for (i = 0; i < WAYS; i = i + 1) begin
-        make_rptr_vec[BSLC_RP_WAY_LSB+:4] = make_rptr_vec[BSLC_RP_WAY_LSB+:4] |
-            ({4{way_vec[i]}} & i[3:0]);
-      end
-      for (i = 0; i < ROW_W; i = i + 1) begin
-        make_rptr_vec[BSLC_RP_ROW_LSB+i] = row[i];
-      end
-    end
-  endfunction
+  // The bank and row of the pick are built here from the registered vector,
+  // off the draw.
 
   reg [4:0] dc_pick_bank;
   always @* begin
@@ -541,8 +545,7 @@ module bslc_sctl_dec_commit #(
   assign sctl_mshr_bank_s8 = dc_pick_bank;
   assign sctl_mshr_row_s8 = dc_pick_row;
   assign sctl_rp_waddr_s8 = dc_rp_waddr_q | (dc_fill_fptr_q[DENT_W-1:0] & {DENT_W{dc_rp_fill_q}});
-  assign sctl_rp_wdata_s8 = dc_rp_pick_q ? make_rptr_vec(dc_pick_vec_q, dc_pick_row) :
-      dc_rp_wdata_q;
+  assign sctl_rp_wdata_s8 = dc_rp_wdata_q;
 
   // S8 ACTIONS
   // A hit whose data entry turned out held at S7 is dropped here as a retry

@@ -419,7 +419,6 @@ module bslc_sctl_dec_decide #(
   wire lk_draw_use;
   wire lk_rp_we;
   wire lk_rp_fill;
-  wire lk_rp_pick;
   wire lk_no_fill;
   // A build with fewer data entries uses the low bits of the address.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -530,7 +529,6 @@ module bslc_sctl_dec_decide #(
       .lk_rp_waddr            (lk_rp_waddr),
       .lk_rp_fill             (lk_rp_fill),
       .lk_rp_wdata            (lk_rp_wdata),
-      .lk_rp_pick             (lk_rp_pick),
       .lk_pass_release        (lk_pass_release),
       .lk_pass_wait           (lk_pass_wait),
       .lk_evict_done          (lk_evict_done),
@@ -718,7 +716,6 @@ module bslc_sctl_dec_decide #(
       .lk_rp_waddr_s7        (lk_rp_waddr[DENT_W-1:0]),
       .lk_rp_fill_s7         (lk_rp_fill),
       .lk_rp_wdata_s7        (lk_rp_wdata),
-      .lk_rp_pick_s7         (lk_rp_pick),
       .lk_no_fill_s7         (lk_no_fill),
       .lk_pass_release_s7    (lk_pass_release),
       .lk_pass_wait_s7       (lk_pass_wait),

@@ -101,7 +101,6 @@ module bslc_sctl_dec_decide_chain #(
     output reg [     13:0] lk_rp_waddr,
     output reg             lk_rp_fill,
     output reg [     15:0] lk_rp_wdata,
-    output reg             lk_rp_pick,
     output reg             lk_pass_release,
     output reg             lk_pass_wait,
     output reg             lk_evict_done,
@@ -308,7 +307,6 @@ module bslc_sctl_dec_decide_chain #(
     lk_rp_waddr     = {FPTR_W{1'b0}};
     lk_rp_fill      = 1'b0;
     lk_rp_wdata     = {BSLC_RP_W{1'b0}};
-    lk_rp_pick      = 1'b1;
     lk_pass_release = 1'b0;
     lk_pass_wait    = 1'b0;
     lk_evict_done   = 1'b0;
@@ -355,7 +353,6 @@ module bslc_sctl_dec_decide_chain #(
           lk_rp_we      = 1'b1;
           lk_rp_waddr   = lk_evict_dent;
           lk_rp_wdata   = make_rptr(lk_own_bank, lk_own_row);
-          lk_rp_pick    = 1'b0;
           lk_q2_valid   = 1'b1;
           if (!lk_write) begin
             lk_q2 = make_q(1'b0, SCTL_DOP_RD_HIT, lk_evict_dent, lk_ref, lk_tag, 1'b0, lk_part,
