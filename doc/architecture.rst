@@ -534,8 +534,8 @@ chain does not end in a wide multiplexer.
 What the pick decides is also put together at S8, from registers that the
 draw feeds directly and not through the chain:
 
-* the bank and row of the picked location and its reverse pointer, from the
-  registered pick vector and rows;
+* the bank and row of the picked location, from the registered pick vector
+  and rows;
 * the location, tag and partition of a victim read, and whether it is
   queued at all, from the registered fields and dirty bit of the pick;
 * the location of a fill's data op and its reverse-pointer address, from
@@ -543,8 +543,13 @@ draw feeds directly and not through the chain:
 * the forward pointer of a fill into an invalid tag, which is the drawn
   entry, put into every bank that read no error.
 
-The writeback-tracker and data-op counts that an op hands back are worked
-out at S8 from its registered queue entries.
+The reverse pointer of the picked location is built at S7 from the pick,
+beside the chain, and registered. It is chosen against the own pointer of an
+evict pass by the op kind alone. Built at S8 it would sit in front of the
+pointer encoder and the write stage of the pointer array, whose copies of
+the write data make that path long at full size. The writeback-tracker and
+data-op counts that an op hands back are worked out at S8 from its
+registered queue entries.
 
 The generation of an MSHR or a relocation tracker is read at S8 from its
 registered array by the registered index. It is the value that a read at S7
