@@ -185,7 +185,7 @@ misses.
 | Whole design, skewed build | no negative slack on the ideal-clock path reports | not met: -2.2 ps with 17 endpoints below zero (total -22.8 ps), 1,391,139 cells (298,550 registers), all from the S7 op into the S8 data-op record of the decision. The best figure so far, from -84 ps | `make synth` |
 | Whole design, decoupled build | as above | not met on 9fc7485: -34.9 ps with 23 endpoints below zero (total -336.5 ps), 1,479,305 cells (276,850 registers), peak memory 4.96 GB. Worst from a writeback-tracker release through the S0 op choice into the first IDF stage, then in the decoupled commit record the forward-pointer field of a tag entry (-12.2 ps) and the pick's reverse pointer (-11.9 ps). No write enable of the decoupled commit is among the 400 worst endpoints. The best figure so far, from -86.9 ps on 20d0f9f. On bc69e7c the run gave -470.3 ps (86 endpoints below zero, 1,478,695 cells, peak memory 5.18 GB) from the pick's reverse pointer, then built at S8, into the write stage of the pointer array, and every other endpoint of the decoupled commit record had at least +20.1 ps. 329cfb5 builds that pointer at S7 again and was not synthesized at full size | `make synth-decoupled` |
 | One skewed slice at 128 KiB | as above | met: +72.7 ps, no endpoint below zero, 312,042 cells (65,620 registers) | `make synth-slice` |
-| One decoupled slice at 128 KiB | as above | met on bc69e7c: +63.8 ps, no endpoint below zero, 350,118 cells (67,564 registers). The worst endpoint is the tag field of the first queue entry of the decoupled commit record (an evict pass's victim read), and the S7 decision chain itself is not among the 400 worst endpoints | `make synth-slice-decoupled` |
+| One decoupled slice at 128 KiB | as above | met on 329cfb5: +82.2 ps, no endpoint below zero, 350,231 cells (67,563 registers), peak memory 2.29 GB. The worst endpoints are the pick's dirty bit and tag entries of the decoupled commit record, and the S7 decision chain itself is not among the 400 worst endpoints. bc69e7c gave +63.8 ps (350,118 cells) | `make synth-slice-decoupled` |
 | Layout of one skewed slice at 128 KiB, both corners | every net routed, no router violation, setup and hold met at WC and BC | met: no router violation; WC setup +513.9 ps and hold +45.8 ps, BC setup +1,320.8 ps and hold +8.7 ps | `make pnr` |
 | Layout of one decoupled slice at 128 KiB, both corners | as above | met: no router violation; WC setup +483.5 ps and hold +26.7 ps, BC setup +1,349.2 ps and hold +1.7 ps | `make pnr-decoupled` |
 | Routed skewed slice against its synthesized netlist | proof | proved | `make equiv-route` |
