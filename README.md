@@ -159,7 +159,11 @@ The simulator figures come from the testbench against its memory model with a
 100-cycle read latency. They were printed by the `make perf` part of the
 whole `make regress` run of revision bbe4104 (the RTL of 20d0f9f), and the
 two pipeline figures by the clean-clone CI run of b910efc. The performance
-tests fail when a target is missed.
+tests fail when a target is missed. After the rework of the decoupled slice
+control, `lat_rd_hit_dec` and `perf_rd_hit_dec` were run again on bc69e7c
+and gave the same figures (24 cycles, 127.7 bytes/cycle). `perf_stream_dec`
+and `perf_reloc_dec` were started on it and had not finished, so their
+figures are of the earlier RTL.
 
 | Figure | Target | Skewed | Decoupled | Make target |
 |---|---|---|---|---|
