@@ -29,35 +29,25 @@ module bslc_sctl_dec_decide_chain #(
     // tag check
     input [24*53-1:0] lk_ent,
     input             lk_hit,
-    input [     23:0] lk_hit_vec,
     input [     52:0] lk_hit_ent,
     input             lk_fill_any,
     input             lk_use_own,
     input             lk_vic_any,
     input             lk_vic_held,
-    input [     23:0] lk_vic_vec,
     input             lk_any_unlocked,
-    input [     23:0] lk_pick_vec,
-    input [ROW_W-1:0] lk_pick_row,
     // The valid, dirty and epoch bits of the picked entry arrive apart.
     /* verilator lint_off UNUSEDSIGNAL */
     input [     52:0] lk_pick_ent,
     /* verilator lint_on UNUSEDSIGNAL */
-    input             lk_pick_dirty,
     input             lk_rp_double,
     input [     23:0] lk_owner_vec,
     input             lk_owner_dirty,
-    input [     23:0] lk_own_vec,
     input             lk_own_ok,
     input [     38:0] lk_own_fields,
     input [     23:0] lk_cap_vec,
 
     // holders and locks
-    input [5:0] lk_line_holder,
-    input [5:0] lk_loc_holder,
-    input [5:0] lk_wbt_holder,
     input [4:0] lk_trk_line_holder,
-    input [4:0] lk_trk_loc_holder,
     input       lk_line_locked,
     input       lk_wbt_locked,
     input       lk_trk_locked,
@@ -70,18 +60,10 @@ module bslc_sctl_dec_decide_chain #(
     input [23:0] dent_held_s7,
     input        dopq_lock_s7,
     input        retry_match_s7,
-    input [ 4:0] retry_match_slot_s7,
-    input [ 1:0] retry_match_gen_s7,
     input        retry_behind_waiting_s7,
-    input [        1:0] lk_line_gen,
-    input [        1:0] lk_loc_gen,
-    input [        1:0] lk_wbt_gen,
-    input [        1:0] lk_trk_line_gen,
-    input [        1:0] lk_trk_loc_gen,
     input [        5:0] mshr_free_idx,
     input [       23:0] trk_dirty,
     input [24*DENT_W-1:0] trk_dent,
-    input [       10:0] stop_row_s7,
 
     // data-entry draw
     input              draw_valid_s7,
@@ -90,7 +72,6 @@ module bslc_sctl_dec_decide_chain #(
 
     // maintenance and redirty decision
     input              mn_again,
-    input [      23:0] mn_we,
     input [24*53-1:0]  mn_entry,
     input              mn_q1_valid,
     input [     101:0] mn_q1,
@@ -99,24 +80,26 @@ module bslc_sctl_dec_decide_chain #(
     // decision
     output reg             lk_act_retry,
     output reg             lk_act_squash,
-    output reg [      2:0] lk_hold_kind,
-    output reg [     10:0] lk_hold_idx,
-    output reg [      1:0] lk_hold_gen,
+    output reg [      6:0] lk_hold_sel,
     output reg             lk_ev_hit,
     output reg             lk_ev_miss,
-    output reg [     23:0] lk_op_we,
+    output reg [      5:0] lk_we_sel,
     output reg             lk_mshr_alloc,
     output reg             lk_mshr_install,
     output reg             lk_mshr_evict,
     output reg             lk_q1_valid,
+    output reg             lk_q1_pick,
+    output reg             lk_q1_dirty,
     output reg [    101:0] lk_q1,
     output reg             lk_q2_valid,
     output reg [    101:0] lk_q2,
+    output reg             lk_q2_fill,
     output reg             lk_poison_clear,
     output reg             lk_hit_check,
     output reg             lk_draw_use,
     output reg             lk_rp_we,
     output reg [     13:0] lk_rp_waddr,
+    output reg             lk_rp_fill,
     output reg [     15:0] lk_rp_wdata,
     output reg             lk_pass_release,
     output reg             lk_pass_wait,
@@ -125,12 +108,14 @@ module bslc_sctl_dec_decide_chain #(
     output reg             lk_cap_abandon,
     output reg             lk_move_ok,
     output reg             lk_trk_write,
+    output                 lk_no_fill,
     output reg [24*53-1:0] lk_bank_entry,
+    output                 lk_entry_draw,
     output     [     23:0] lk_alt_vec,
     output     [    101:0] lk_q1_rec,
     output     [    101:0] lk_q2_rec,
     output                 lk_move_dirty,
-    output     [DENT_W-1:0] lk_fill_dent,
+    output     [      13:0] lk_fill_fptr,
     output     [DENT_W-1:0] lk_hit_dent
 );
 
@@ -204,28 +189,6 @@ module bslc_sctl_dec_decide_chain #(
     end
   endfunction
 
-  // The pointer of a drawn bank is built from the one-hot vector, so no
-  // encode and subtract follow the draw.
-  function [BSLC_RP_W-1:0] make_rptr_vec;
-    input [BANKS-1:0] vec;
-    input [ROW_W-1:0] row;
-    reg [WAYS-1:0] way_vec;
-    integer i;
-    begin
-      way_vec = vec[WAYS-1:0] | vec[BANKS-1:WAYS];
-      make_rptr_vec = {BSLC_RP_W{1'b0}};
-      make_rptr_vec[BSLC_RP_VALID_BIT] = 1'b1;
-      make_rptr_vec[BSLC_RP_SKEW_BIT] = |vec[BANKS-1:WAYS];
-      for (i = 0; i < WAYS; i = i + 1) begin
-        make_rptr_vec[BSLC_RP_WAY_LSB+:4] = make_rptr_vec[BSLC_RP_WAY_LSB+:4] |
-            ({4{way_vec[i]}} & i[3:0]);
-      end
-      for (i = 0; i < ROW_W; i = i + 1) begin
-        make_rptr_vec[BSLC_RP_ROW_LSB+i] = row[i];
-      end
-    end
-  endfunction
-
   function [SCTL_Q_W-1:0] make_q;
     input dop;
     input [3:0] kind;
@@ -281,45 +244,69 @@ module bslc_sctl_dec_decide_chain #(
   wire [FPTR_W-1:0] lk_draw_fptr = dent_field(draw_dent_s7);
   wire [FPTR_W-1:0] lk_trk_fptr = dent_field(trk_dent_pad[DENT_W*lk_trk+:DENT_W]);
   wire [FPTR_W-1:0] lk_motion_fptr = dent_field(trk_dent_pad[DENT_W*lk_trk_line_holder+:DENT_W]);
-  wire [FPTR_W-1:0] lk_fill_fptr = lk_fill_inv ? lk_draw_fptr : lk_pick_fptr;
+  assign lk_fill_fptr = lk_fill_inv ? lk_draw_fptr : lk_pick_fptr;
   wire [FPTR_W-1:0] lk_evict_dent = lk_rp_double ? lk_draw_fptr : lk_op_dent;
   wire [TE_W-1:0] lk_dirty_bit = {{(TE_W - 1) {1'b0}}, 1'b1} << BSLC_TE_DIRTY_BIT;
   wire [4:0] lk_own_bank = lk_aux[SCTL_AUX_SKEW_BIT] ?
       (5'd12 + {1'b0, lk_aux[SCTL_AUX_WAY_LSB+:4]}) : {1'b0, lk_aux[SCTL_AUX_WAY_LSB+:4]};
   wire [ROW_W-1:0] lk_own_row = lk_aux[SCTL_AUX_ROW_LSB+:ROW_W];
 
-  // The victim read of a drawn entry is built whether or not it is queued,
-  // and only its valid flag waits for the dirty bit and the candidate check.
-  wire [SCTL_Q_W-1:0] lk_vic_rd_q = make_q(1'b1, SCTL_DOP_VICTIM_RD, lk_pick_fptr, 6'd0,
-                                           lk_pick_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W], 1'b1,
-                                           lk_pick_ent[BSLC_TE_PART_LSB+:BSLC_PART_W], Q_LOCK);
+  // The pick settles last, so the victim read of a picked entry gets the
+  // entry's location, tag and partition at S8 (lk_q1_pick), and is queued
+  // there if the entry is dirty (lk_q1_dirty). A fill's location is added
+  // to its second entry at S8 in the same way (lk_q2_fill).
+  wire [SCTL_Q_W-1:0] lk_vic_rd_q = make_q(1'b1, SCTL_DOP_VICTIM_RD, {FPTR_W{1'b0}}, 6'd0,
+                                           {BSLC_TAG_W{1'b0}}, 1'b1, {BSLC_PART_W{1'b0}}, Q_LOCK);
+
+  // NO CANDIDATE
+  // An allocating miss without a candidate is dropped at S8 as a retry, so
+  // that the victim draw, which settles last, reaches one register and not
+  // every output of the chain. An invalid tag without a ready draw, or a
+  // victim whose entry is held, replays at once and draws again. Otherwise
+  // the op waits for a holder of a candidate, or for the stopped row.
+  reg [SCTL_DEC_HSEL_W-1:0] lk_no_fill_sel;
+  always @* begin
+    lk_no_fill_sel = {SCTL_DEC_HSEL_W{1'b0}};
+    if (lk_fill_inv || lk_vic_any) begin
+      lk_no_fill_sel = {SCTL_DEC_HSEL_W{1'b0}};
+    end else if (mshr_loc_lock_s7 != {BANKS{1'b0}}) begin
+      lk_no_fill_sel[SCTL_DEC_HSEL_LOC] = 1'b1;
+    end else if (trk_loc_match_s7 != {TRACKERS{1'b0}}) begin
+      lk_no_fill_sel[SCTL_DEC_HSEL_TRK_LOC] = 1'b1;
+    end else if (lk_any_unlocked) begin
+      lk_no_fill_sel[SCTL_DEC_HSEL_ROW] = 1'b1;
+    end
+  end
 
   // DECISION
   reg lk_fill_reach;
+  assign lk_no_fill = lk_fill_reach && !lk_has_fill;
 
   always @* begin
     lk_fill_reach   = 1'b0;
     lk_act_retry    = 1'b0;
     lk_act_squash   = 1'b0;
-    lk_hold_kind    = SCTL_HOLD_NONE;
-    lk_hold_idx     = {SCTL_HOLD_IDX_W{1'b0}};
-    lk_hold_gen     = 2'd0;
+    lk_hold_sel     = {SCTL_DEC_HSEL_W{1'b0}};
     lk_ev_hit       = 1'b0;
     lk_ev_miss      = 1'b0;
-    lk_op_we        = {BANKS{1'b0}};
+    lk_we_sel       = {SCTL_DEC_WSEL_W{1'b0}};
     lk_mshr_alloc   = 1'b0;
     lk_mshr_install = 1'b0;
     lk_mshr_evict   = 1'b0;
     lk_q1_valid     = 1'b0;
+    lk_q1_pick      = 1'b0;
+    lk_q1_dirty     = 1'b0;
     lk_q1           = {SCTL_Q_W{1'b0}};
     lk_q2_valid     = 1'b0;
     lk_q2           = {SCTL_Q_W{1'b0}};
+    lk_q2_fill      = 1'b0;
     lk_poison_clear = 1'b0;
     lk_hit_check    = 1'b0;
     lk_draw_use     = 1'b0;
     lk_rp_we        = 1'b0;
-    lk_rp_waddr     = lk_pick_fptr;
-    lk_rp_wdata     = make_rptr_vec(lk_pick_vec, lk_pick_row);
+    lk_rp_waddr     = {FPTR_W{1'b0}};
+    lk_rp_fill      = 1'b0;
+    lk_rp_wdata     = {BSLC_RP_W{1'b0}};
     lk_pass_release = 1'b0;
     lk_pass_wait    = 1'b0;
     lk_evict_done   = 1'b0;
@@ -342,11 +329,11 @@ module bslc_sctl_dec_decide_chain #(
         lk_pass_wait = 1'b1;
       end else begin
         if (lk_rp_double) begin
-          lk_op_we        = lk_own_ok ? lk_own_vec : {BANKS{1'b0}};
+          lk_we_sel[SCTL_DEC_WSEL_OWN] = lk_own_ok;
           lk_draw_use     = 1'b1;
           lk_evict_redraw = 1'b1;
         end else begin
-          lk_op_we = lk_owner_vec;
+          lk_we_sel[SCTL_DEC_WSEL_OWNER] = 1'b1;
           if (lk_owner_dirty) begin
             lk_q1_valid = 1'b1;
             lk_q1 = make_q(
@@ -387,15 +374,13 @@ module bslc_sctl_dec_decide_chain #(
       // The data entry keeps its reverse pointer and is reclaimed by the
       // owner check when it is next drawn.
       lk_pass_release = 1'b1;
-      if (lk_hit) begin
-        lk_op_we = lk_hit_vec;
-      end
+      lk_we_sel[SCTL_DEC_WSEL_HIT] = lk_hit;
     end else if (lk_pass) begin
       // MAINTENANCE AND REDIRTY
       // A pass that must go again is returned to its source, never to the
       // retry structure.
       lk_act_retry    = mn_again;
-      lk_op_we        = mn_we;
+      lk_we_sel[SCTL_DEC_WSEL_MNT] = 1'b1;
       lk_q1_valid     = mn_q1_valid;
       lk_q1           = mn_q1;
       lk_poison_clear = mn_poison_clear;
@@ -406,33 +391,28 @@ module bslc_sctl_dec_decide_chain #(
       // DESTINATION PASS
       // The destination takes the tag with its data entry and the source is
       // cleared in the same commit. No data moves.
-      lk_q1 = lk_vic_rd_q;
+      lk_q1      = lk_vic_rd_q;
+      lk_q1_pick = 1'b1;
       if (lk_vic_any) begin
         lk_move_ok  = 1'b1;
-        lk_op_we    = lk_vic_vec | lk_trk_vec;
+        lk_we_sel[SCTL_DEC_WSEL_MOVE] = 1'b1;
         lk_rp_we    = 1'b1;
         lk_rp_waddr = lk_trk_fptr;
-        lk_q1_valid = lk_pick_dirty;
+        lk_q1_dirty = 1'b1;
       end
     end else if ((lk_src == SCTL_SRC_REPLAY) && retry_behind_waiting_s7) begin
       lk_act_squash = 1'b1;
     end else if ((lk_src == SCTL_SRC_DEMAND) && retry_match_s7) begin
       lk_act_retry = 1'b1;
-      lk_hold_kind = SCTL_HOLD_ENTRY;
-      lk_hold_idx  = {6'd0, retry_match_slot_s7};
-      lk_hold_gen  = retry_match_gen_s7;
+      lk_hold_sel[SCTL_DEC_HSEL_ENTRY] = 1'b1;
     end else if (dopq_lock_s7) begin
       lk_act_retry = 1'b1;
     end else if (lk_line_locked) begin
       lk_act_retry = 1'b1;
-      lk_hold_kind = SCTL_HOLD_MSHR;
-      lk_hold_idx  = {5'd0, lk_line_holder};
-      lk_hold_gen  = lk_line_gen;
+      lk_hold_sel[SCTL_DEC_HSEL_LINE] = 1'b1;
     end else if (lk_wbt_locked) begin
       lk_act_retry = 1'b1;
-      lk_hold_kind = SCTL_HOLD_WBT;
-      lk_hold_idx  = {5'd0, lk_wbt_holder};
-      lk_hold_gen  = lk_wbt_gen;
+      lk_hold_sel[SCTL_DEC_HSEL_WBT] = 1'b1;
     end else if (lk_trk_locked && lk_write) begin
       // WRITE TO A LINE IN MOTION
       // The write goes in place to the line's data entry, and the tracker
@@ -452,19 +432,13 @@ module bslc_sctl_dec_decide_chain #(
       );
     end else if (lk_trk_locked) begin
       lk_act_retry = 1'b1;
-      lk_hold_kind = SCTL_HOLD_TRK_LINE;
-      lk_hold_idx  = {6'd0, lk_trk_line_holder};
-      lk_hold_gen  = lk_trk_line_gen;
+      lk_hold_sel[SCTL_DEC_HSEL_TRK_LINE] = 1'b1;
     end else if (lk_hit && lk_hit_mshr_locked) begin
       lk_act_retry = 1'b1;
-      lk_hold_kind = SCTL_HOLD_MSHR;
-      lk_hold_idx  = {5'd0, lk_loc_holder};
-      lk_hold_gen  = lk_loc_gen;
+      lk_hold_sel[SCTL_DEC_HSEL_LOC] = 1'b1;
     end else if (lk_hit && lk_hit_trk_locked) begin
       lk_act_retry = 1'b1;
-      lk_hold_kind = SCTL_HOLD_TRK_FREE;
-      lk_hold_idx  = {6'd0, lk_trk_loc_holder};
-      lk_hold_gen  = lk_trk_loc_gen;
+      lk_hold_sel[SCTL_DEC_HSEL_TRK_LOC] = 1'b1;
     end else if (lk_err_miss) begin
       // POISONED LINE OR LOST DATA
       lk_ev_miss = 1'b1;
@@ -480,7 +454,7 @@ module bslc_sctl_dec_decide_chain #(
       lk_q2_valid     = 1'b1;
       lk_poison_clear = lk_poisoned;
       if (lk_write) begin
-        lk_op_we = lk_hit_vec;
+        lk_we_sel[SCTL_DEC_WSEL_HIT] = 1'b1;
         lk_q2 = make_q(
           1'b1,
           lk_wfull ? SCTL_DOP_WR_FULL : SCTL_DOP_WR_MERGE,
@@ -509,11 +483,14 @@ module bslc_sctl_dec_decide_chain #(
       lk_ev_miss      = 1'b1;
       lk_poison_clear = lk_poisoned;
       lk_mshr_install = 1'b1;
-      lk_op_we        = lk_pick_vec;
-      lk_rp_waddr     = lk_fill_fptr;
+      lk_we_sel[SCTL_DEC_WSEL_PICK] = 1'b1;
+      lk_rp_fill      = 1'b1;
+      lk_hold_sel     = lk_no_fill_sel;
       lk_draw_use     = lk_fill_inv;
       lk_q1           = lk_vic_rd_q;
-      lk_q1_valid     = !lk_fill_inv && lk_pick_dirty;
+      lk_q1_pick      = 1'b1;
+      lk_q1_dirty     = !lk_fill_inv;
+      lk_q2_fill      = 1'b1;
       if (lk_fill_inv && !draw_seq_s7) begin
         // A random draw waits for the evict pass before its fetch, its
         // full-line write and the reverse pointer of the new owner.
@@ -521,7 +498,7 @@ module bslc_sctl_dec_decide_chain #(
         lk_mshr_evict = 1'b1;
         if (lk_write && !lk_wfull) begin
           lk_q2_valid = 1'b1;
-          lk_q2 = make_q(1'b1, SCTL_DOP_MSHR_LOAD, lk_fill_fptr, mshr_free_idx, lk_tag, 1'b0,
+          lk_q2 = make_q(1'b1, SCTL_DOP_MSHR_LOAD, {FPTR_W{1'b0}}, mshr_free_idx, lk_tag, 1'b0,
                          lk_part, Q_PLAIN);
         end
       end else begin
@@ -529,14 +506,14 @@ module bslc_sctl_dec_decide_chain #(
         lk_q2_valid = 1'b1;
         if (!lk_write) begin
           lk_mshr_alloc = 1'b1;
-          lk_q2 = make_q(1'b0, SCTL_DOP_RD_HIT, lk_fill_fptr, mshr_free_idx, lk_tag, 1'b0, lk_part,
+          lk_q2 = make_q(1'b0, SCTL_DOP_RD_HIT, {FPTR_W{1'b0}}, mshr_free_idx, lk_tag, 1'b0, lk_part,
                          Q_READ_FILL);
         end else if (!lk_wfull) begin
           lk_mshr_alloc = 1'b1;
           lk_q2 = make_q(
             1'b1,
             SCTL_DOP_MSHR_LOAD,
-            lk_fill_fptr,
+            {FPTR_W{1'b0}},
             mshr_free_idx,
             lk_tag,
             1'b0,
@@ -544,7 +521,7 @@ module bslc_sctl_dec_decide_chain #(
             Q_MERGE_FILL
           );
         end else begin
-          lk_q2 = make_q(1'b1, SCTL_DOP_WR_FULL, lk_fill_fptr, 6'd0, lk_tag, 1'b0, lk_part, Q_PLAIN);
+          lk_q2 = make_q(1'b1, SCTL_DOP_WR_FULL, {FPTR_W{1'b0}}, 6'd0, lk_tag, 1'b0, lk_part, Q_PLAIN);
         end
       end
     end else begin
@@ -561,42 +538,6 @@ module bslc_sctl_dec_decide_chain #(
             make_q(1'b1, SCTL_DOP_WR_AROUND, {FPTR_W{1'b0}}, 6'd0, lk_tag, 1'b0, lk_part, Q_LOCK);
       end
     end
-
-    // NO CANDIDATE
-    // Tested after the chain and not in it, because the victim draw arrives
-    // last. An allocating miss without a candidate drops what the chain
-    // built. An invalid tag without a ready draw, or a victim whose entry is
-    // held, replays at once and draws again. Otherwise the op waits for a
-    // holder of a candidate, or for the stopped row.
-    if (lk_fill_reach && !lk_has_fill) begin
-      lk_ev_miss      = 1'b0;
-      lk_poison_clear = 1'b0;
-      lk_mshr_install = 1'b0;
-      lk_op_we        = {BANKS{1'b0}};
-      lk_rp_waddr     = lk_pick_fptr;
-      lk_draw_use     = 1'b0;
-      lk_q1_valid     = 1'b0;
-      lk_mshr_alloc   = 1'b0;
-      lk_mshr_evict   = 1'b0;
-      lk_q2_valid     = 1'b0;
-      lk_q2           = {SCTL_Q_W{1'b0}};
-      lk_rp_we        = 1'b0;
-      lk_act_retry    = 1'b1;
-      if (lk_fill_inv || lk_vic_any) begin
-        lk_hold_kind = SCTL_HOLD_NONE;
-      end else if (mshr_loc_lock_s7 != {BANKS{1'b0}}) begin
-        lk_hold_kind = SCTL_HOLD_MSHR;
-        lk_hold_idx  = {5'd0, lk_loc_holder};
-        lk_hold_gen  = lk_loc_gen;
-      end else if (trk_loc_match_s7 != {TRACKERS{1'b0}}) begin
-        lk_hold_kind = SCTL_HOLD_TRK_FREE;
-        lk_hold_idx  = {6'd0, lk_trk_loc_holder};
-        lk_hold_gen  = lk_trk_loc_gen;
-      end else if (lk_any_unlocked) begin
-        lk_hold_kind = SCTL_HOLD_ROW;
-        lk_hold_idx  = stop_row_s7;
-      end
-    end
   end
 
   // BANK ENTRIES
@@ -605,14 +546,14 @@ module bslc_sctl_dec_decide_chain #(
   // Banks that are not written keep the stored entry, which a capture takes.
   // A fill into a victim takes the victim's own data entry, so each bank
   // uses its stored pointer. Only the picked bank is written, and the
-  // pointer picked across the banks stays off this path.
-  reg [   BANKS-1:0] lk_bank_epoch;
-  reg [  FPTR_W-1:0] lk_bank_fill_fptr;
+  // pointer picked across the banks stays off this path. A fill into an
+  // invalid tag takes the drawn entry instead, which the commit record puts
+  // in at S8 (lk_entry_draw), because the choice between the two waits for
+  // the candidate pools.
+  reg [BANKS-1:0] lk_bank_epoch;
   always @* begin
     for (b = 0; b < BANKS; b = b + 1) begin
       lk_bank_epoch[b] = (b < WAYS) ? lk_epoch_s7[0] : lk_epoch_s7[1];
-      lk_bank_fill_fptr = lk_fill_inv ? lk_draw_fptr :
-          lk_ent[TE_W*b+BSLC_TE_FPTR_LSB+:FPTR_W];
       if (lk_evict) begin
         lk_bank_entry[TE_W*b+:TE_W] = lk_rp_double ? {lk_draw_fptr, lk_own_fields} : {TE_W{1'b0}};
       end else if (lk_inval || (lk_move && lk_trk_vec[b])) begin
@@ -629,11 +570,14 @@ module bslc_sctl_dec_decide_chain #(
       end else if (lk_hit) begin
         lk_bank_entry[TE_W*b+:TE_W] = lk_ent[TE_W*b+:TE_W] | lk_dirty_bit;
       end else begin
-        lk_bank_entry[TE_W*b+:TE_W] =
-            make_entry(1'b1, lk_write, lk_bank_epoch[b], lk_part, lk_tag, lk_bank_fill_fptr);
+        lk_bank_entry[TE_W*b+:TE_W] = make_entry(1'b1, lk_write, lk_bank_epoch[b], lk_part, lk_tag,
+                                                 lk_ent[TE_W*b+BSLC_TE_FPTR_LSB+:FPTR_W]);
       end
     end
   end
+
+  assign lk_entry_draw = !lk_evict && !lk_inval && !lk_pass && !lk_move && !lk_capture && !lk_hit &&
+      lk_fill_inv;
 
   // The source of a move is written at its captured row, off the read rows.
   assign lk_alt_vec = lk_move ? lk_trk_vec : {BANKS{1'b0}};
@@ -642,7 +586,6 @@ module bslc_sctl_dec_decide_chain #(
   assign lk_q1_rec     = lk_q1 | lk_q_base;
   assign lk_q2_rec     = lk_q2 | lk_q_base;
   assign lk_move_dirty = trk_dirty_pad[lk_trk];
-  assign lk_fill_dent  = lk_fill_fptr[DENT_W-1:0];
   assign lk_hit_dent   = lk_hit_fptr[DENT_W-1:0];
 
 endmodule
