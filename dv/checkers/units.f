@@ -2,6 +2,7 @@ dv/checkers/bslc_fifo_chk.sv
 dv/checkers/bslc_port_chk.sv
 dv/checkers/bslc_xbar_chk.sv
 dv/checkers/bslc_sctl_mshr_chk.sv
+dv/checkers/bslc_sctl_wbt_chk.sv
 dv/checkers/bslc_sctl_mnt_chk.sv
 dv/checkers/bslc_sdat_chk.sv
 dv/checkers/bslc_keyctl_chk.sv

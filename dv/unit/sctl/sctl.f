@@ -28,6 +28,7 @@ rtl/slice/ctrl/bslc_sctl.v
 dv/checkers/bslc_fifo_chk.sv
 dv/checkers/bslc_sctl_chk.sv
 dv/checkers/bslc_sctl_mshr_chk.sv
+dv/checkers/bslc_sctl_wbt_chk.sv
 dv/checkers/bslc_sctl_mnt_chk.sv
 dv/checkers/bslc_sctl_retry_chk.sv
 dv/unit/sctl/tb_sctl.sv

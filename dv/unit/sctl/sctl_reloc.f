@@ -29,5 +29,6 @@ dv/model/bslc_tb_pkg.sv
 dv/checkers/bslc_fifo_chk.sv
 dv/checkers/bslc_sctl_chk.sv
 dv/checkers/bslc_sctl_mshr_chk.sv
+dv/checkers/bslc_sctl_wbt_chk.sv
 dv/checkers/bslc_sctl_mnt_chk.sv
 dv/unit/sctl/tb_sctl_reloc.sv

@@ -46,6 +46,7 @@ rtl/slice/bslc_slice.v
 dv/checkers/bslc_fifo_chk.sv
 dv/checkers/bslc_sctl_chk.sv
 dv/checkers/bslc_sctl_mshr_chk.sv
+dv/checkers/bslc_sctl_wbt_chk.sv
 dv/checkers/bslc_sctl_mnt_chk.sv
 dv/checkers/bslc_sdat_chk.sv
 dv/unit/sctl/tb_slice.sv

@@ -77,15 +77,46 @@ module bslc_sctl_wbt #(
   // The request stays taken until the tracker is released, or the pass goes
   // again.
   reg [WBTS-1:0] wbt_pass_busy_q;
-  reg [     5:0] wbt_pass_idx_c;
-  wire [WBTS-1:0] wbt_pass_want = sdat_wbt_redirty & ~wbt_pass_busy_q;
 
+  // PASS PICK
+  // The data side's requests are picked a cycle ahead and registered with
+  // their line, so that the S0 choice and the IDF behind it start from flops
+  // of this unit. A request only falls after its own pass has committed, so a
+  // registered pick that was not taken is still wanted. The next pick leaves
+  // out the current one.
+  reg            wbt_pick_valid_q;
+  reg [     5:0] wbt_pick_idx_q;
+  reg [    31:0] wbt_pick_line_q;
+  reg [WBTS-1:0] wbt_next_vec;
+  reg [     5:0] wbt_next_idx_c;
   always @* begin
-    wbt_pass_idx_c = 6'd0;
+    wbt_next_vec = sdat_wbt_redirty & ~wbt_pass_busy_q;
+    if (wbt_pick_valid_q) begin
+      wbt_next_vec[wbt_pick_idx_q] = 1'b0;
+    end
+    wbt_next_idx_c = 6'd0;
     for (t = WBTS - 1; t >= 0; t = t - 1) begin
-      if (wbt_pass_want[t]) begin
-        wbt_pass_idx_c = t[5:0];
+      if (wbt_next_vec[t]) begin
+        wbt_next_idx_c = t[5:0];
       end
+    end
+  end
+
+  wire wbt_pick_move = wbt_pass_take || !wbt_pick_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbt_pick_valid_q <= 1'b0;
+      wbt_pick_idx_q   <= 6'd0;
+    end else if (wbt_pick_move) begin
+      wbt_pick_valid_q <= |wbt_next_vec;
+      wbt_pick_idx_q   <= wbt_next_idx_c;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wbt_pick_move) begin
+      wbt_pick_line_q <= sdat_wbt_tag[32*wbt_next_idx_c+:32];
     end
   end
 
@@ -94,7 +125,7 @@ module bslc_sctl_wbt #(
       wbt_pass_busy_q <= {WBTS{1'b0}};
     end else begin
       for (t = 0; t < WBTS; t = t + 1) begin
-        if (wbt_pass_take && (wbt_pass_idx_c == t[5:0])) begin
+        if (wbt_pass_take && (wbt_pick_idx_q == t[5:0])) begin
           wbt_pass_busy_q[t] <= 1'b1;
         end else if (!sdat_wbt_redirty[t] || (wbt_pass_again && (wbt_pass_idx_s8 == t[5:0]))) begin
           wbt_pass_busy_q[t] <= 1'b0;
@@ -103,9 +134,10 @@ module bslc_sctl_wbt #(
     end
   end
 
-  assign wbt_pass_req  = |wbt_pass_want;
-  assign wbt_pass_idx  = wbt_pass_idx_c;
-  assign wbt_pass_line = sdat_wbt_tag[32*wbt_pass_idx_c+:32];
+  assign wbt_pass_req  = wbt_pick_valid_q;
+  assign wbt_pass_idx  = wbt_pick_idx_q;
+  assign wbt_pass_line = wbt_pick_line_q;
+
   // VICTIM DATA ENTRIES
   // Victim reads retire in commit order, so the entries are kept in a ring and
   // each retire releases the oldest. A victim read holds a tracker credit from
