@@ -189,7 +189,7 @@ module bslc_sctl #(
   // PIPELINE
   wire [         31:0] sctl_tag_s6;
   wire [SCTL_OP_W-1:0] sctl_op_s7;
-  wire [SCTL_OP_W-1:0] sctl_op_s6_unused;
+  wire [SCTL_OP_W-1:0] sctl_op_s6;
   wire [   ROWS_W-1:0] sctl_rows_s5;
   wire [   ROWS_W-1:0] sctl_rows_s6;
   wire [   ROWS_W-1:0] sctl_rows_s7;
@@ -523,6 +523,7 @@ module bslc_sctl #(
       .rst_n                  (rst_n),
       .lk_valid_s7            (sctl_v_s7),
       .lk_op_s7               (sctl_op_s7),
+      .lk_op_s6               (sctl_op_s6),
       .lk_rows_s7             (sctl_rows_s7),
       .lk_rows_s6             (sctl_rows_s6),
       .lk_epoch_s7            (sctl_epoch_s7),
@@ -730,7 +731,7 @@ module bslc_sctl #(
       .v_s7                   (sctl_v_s7),
       .v_s8                   (sctl_v_s8),
       .tag_s6                 (sctl_tag_s6),
-      .op_s6                  (sctl_op_s6_unused),
+      .op_s6                  (sctl_op_s6),
       .op_s7                  (sctl_op_s7),
       .rows_s5                (sctl_rows_s5),
       .rows_s6                (sctl_rows_s6),

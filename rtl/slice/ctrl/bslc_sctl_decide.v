@@ -11,6 +11,10 @@ module bslc_sctl_decide #(
     // S7 op
     input                lk_valid_s7,
     input [       103:0] lk_op_s7,
+    // Only the source, pass kind, capture and request op fields are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [       103:0] lk_op_s6,
+    /* verilator lint_on UNUSEDSIGNAL */
     input [16*ROW_W-1:0] lk_rows_s7,
     input [16*ROW_W-1:0] lk_rows_s6,  // for the repair table
     input [        15:0] lk_epoch_s7,
@@ -140,20 +144,54 @@ module bslc_sctl_decide #(
   integer b;
   integer m;
 
+  // OP KIND
+  // The kind of the op is decoded from the S6 op and registered beside it,
+  // because the S6 to S7 step never stalls. The victim pools and the data-op
+  // records then start from these flops rather than from a decode of the
+  // source and pass fields.
+  function [SCTL_KIND_W-1:0] op_kind;
+    input [SCTL_OP_W-1:0] op;
+    reg [1:0] src;
+    reg [2:0] sub;
+    begin
+      src = op[SCTL_OP_SRC_LSB+:2];
+      sub = op[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W];
+      op_kind = {SCTL_KIND_W{1'b0}};
+      op_kind[SCTL_KIND_PASS] = (src == SCTL_SRC_PASS);
+      op_kind[SCTL_KIND_INVAL] = (src == SCTL_SRC_PASS) && (sub == SCTL_PASS_INVAL);
+      op_kind[SCTL_KIND_REDIRTY] = (src == SCTL_SRC_PASS) && (sub == SCTL_PASS_REDIRTY);
+      op_kind[SCTL_KIND_MNT] = (src == SCTL_SRC_PASS) && (sub != SCTL_PASS_INVAL) &&
+          (sub != SCTL_PASS_REDIRTY);
+      op_kind[SCTL_KIND_CAPTURE] = (src == SCTL_SRC_RELOC) && op[SCTL_OP_CAPTURE_BIT];
+      op_kind[SCTL_KIND_MOVE] = (src == SCTL_SRC_RELOC) && !op[SCTL_OP_CAPTURE_BIT];
+      op_kind[SCTL_KIND_DEMAND] = (src == SCTL_SRC_DEMAND);
+      op_kind[SCTL_KIND_REPLAY] = (src == SCTL_SRC_REPLAY);
+      op_kind[SCTL_KIND_WRITE] =
+          (op[SCTL_OP_REQ_LSB+BSLC_REQ_OP_LSB+:BSLC_REQ_OP_W] == BSLC_OP_WRITE);
+    end
+  endfunction
+
+  reg [SCTL_KIND_W-1:0] lk_kind_s7_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_kind_s7_q <= {SCTL_KIND_W{1'b0}};
+    end else begin
+      lk_kind_s7_q <= op_kind(lk_op_s6);
+    end
+  end
+
   // OP FIELDS
-  wire [ 1:0] lk_src = lk_op_s7[SCTL_OP_SRC_LSB+:2];
   wire [47:0] lk_req = lk_op_s7[SCTL_OP_REQ_LSB+:BSLC_REQ_W];
   wire [ 4:0] lk_wslot = lk_op_s7[SCTL_OP_WSLOT_LSB+:5];
   wire        lk_wfull = lk_op_s7[SCTL_OP_WFULL_BIT];
   wire [ 5:0] lk_ref = lk_op_s7[SCTL_OP_REF_LSB+:SCTL_OP_REF_W];
-  wire        lk_pass = (lk_src == SCTL_SRC_PASS);
   wire [ 2:0] lk_sub = lk_op_s7[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W];
-  wire        lk_inval = lk_pass && (lk_sub == SCTL_PASS_INVAL);
-  wire        lk_redirty = lk_pass && (lk_sub == SCTL_PASS_REDIRTY);
-  wire        lk_mnt = lk_pass && !lk_inval && !lk_redirty;
-  wire        lk_reloc = (lk_src == SCTL_SRC_RELOC);
-  wire        lk_capture = lk_reloc && lk_op_s7[SCTL_OP_CAPTURE_BIT];
-  wire        lk_move = lk_reloc && !lk_op_s7[SCTL_OP_CAPTURE_BIT];
+  wire        lk_pass = lk_kind_s7_q[SCTL_KIND_PASS];
+  wire        lk_inval = lk_kind_s7_q[SCTL_KIND_INVAL];
+  wire        lk_redirty = lk_kind_s7_q[SCTL_KIND_REDIRTY];
+  wire        lk_mnt = lk_kind_s7_q[SCTL_KIND_MNT];
+  wire        lk_capture = lk_kind_s7_q[SCTL_KIND_CAPTURE];
+  wire        lk_move = lk_kind_s7_q[SCTL_KIND_MOVE];
 
   // TAG CHECK
   wire [      15:0] rp_retired_s7;
@@ -185,6 +223,7 @@ module bslc_sctl_decide #(
       .ROW_W(ROW_W)
   ) u_lookup (
       .lk_op_s7        (lk_op_s7),
+      .lk_move_s7      (lk_move),
       .lk_rows_s7      (lk_rows_s7),
       .lk_epoch_s7     (lk_epoch_s7),
       .lk_fixed_s7     (lk_fixed_s7),
@@ -339,6 +378,7 @@ module bslc_sctl_decide #(
       .WBTS (WBTS)
   ) u_chain (
       .lk_op_s7               (lk_op_s7),
+      .lk_kind_s7             (lk_kind_s7_q),
       .lk_rows_s7             (lk_rows_s7),
       .lk_epoch_s7            (lk_epoch_s7),
       .kc_epoch               (kc_epoch),
@@ -491,8 +531,8 @@ module bslc_sctl_decide #(
   // Demands and replays hold an MSHR, a writeback tracker and two queue
   // entries from S0. Destination passes hold the last two. Whatever the
   // commit does not use goes back at S8.
-  wire lk_demand = lk_valid_s7 && (lk_src == SCTL_SRC_DEMAND);
-  wire lk_replay = lk_valid_s7 && (lk_src == SCTL_SRC_REPLAY);
+  wire lk_demand = lk_valid_s7 && lk_kind_s7_q[SCTL_KIND_DEMAND];
+  wire lk_replay = lk_valid_s7 && lk_kind_s7_q[SCTL_KIND_REPLAY];
   wire lk_held_mshr = lk_demand || lk_replay;
   wire lk_held_data = lk_held_mshr || (lk_valid_s7 && lk_move) ||
       (lk_valid_s7 && lk_mnt && lk_ref[0]);
@@ -664,7 +704,7 @@ module bslc_sctl_decide #(
     sctl_mshr_install_s8   <= lk_mshr_install;
     sctl_q1_s8             <= lk_q1_rec;
     sctl_q2_s8             <= lk_q2_rec;
-    sctl_retry_slot_s8     <= (lk_src == SCTL_SRC_REPLAY) ? lk_ref[4:0] : retry_free_slot;
+    sctl_retry_slot_s8     <= lk_kind_s7_q[SCTL_KIND_REPLAY] ? lk_ref[4:0] : retry_free_slot;
     sctl_hold_idx_s8       <= lk_hold_idx;
     sctl_hold_gen_s8       <= lk_hold_gen;
     sctl_poison_vec_s8     <= poison_match_s7;

@@ -6,6 +6,7 @@ module bslc_sctl_decide_chain #(
 ) (
     // S7 op
     input [       103:0] lk_op_s7,
+    input [         8:0] lk_kind_s7,  // registered kind flags, SCTL_KIND_*
     input [16*ROW_W-1:0] lk_rows_s7,
     input [        15:0] lk_epoch_s7,
     input                kc_epoch,
@@ -101,23 +102,22 @@ module bslc_sctl_decide_chain #(
   integer b;
 
   // OP FIELDS
-  wire [ 1:0] lk_src = lk_op_s7[SCTL_OP_SRC_LSB+:2];
   wire [47:0] lk_req = lk_op_s7[SCTL_OP_REQ_LSB+:BSLC_REQ_W];
   wire [ 4:0] lk_wslot = lk_op_s7[SCTL_OP_WSLOT_LSB+:5];
   wire        lk_wfull = lk_op_s7[SCTL_OP_WFULL_BIT];
   wire [ 3:0] lk_trk = lk_op_s7[SCTL_OP_REF_LSB+:4];
-  wire        lk_write = (lk_req[BSLC_REQ_OP_LSB+:BSLC_REQ_OP_W] == BSLC_OP_WRITE);
+  wire        lk_write = lk_kind_s7[SCTL_KIND_WRITE];
   wire        lk_alloc = lk_req[BSLC_REQ_ALLOC_BIT];
   wire [ 3:0] lk_part = lk_req[BSLC_REQ_PART_LSB+:BSLC_PART_W];
   wire [ 1:0] lk_port = lk_req[BSLC_REQ_PORT_LSB+:BSLC_PORT_W];
   wire [ 6:0] lk_token = lk_req[BSLC_REQ_TOKEN_LSB+:BSLC_TOKEN_W];
   wire [31:0] lk_tag = lk_req[BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
-  wire        lk_pass = (lk_src == SCTL_SRC_PASS);
-  wire [ 2:0] lk_sub = lk_op_s7[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W];
-  wire        lk_inval = lk_pass && (lk_sub == SCTL_PASS_INVAL);
-  wire        lk_reloc = (lk_src == SCTL_SRC_RELOC);
-  wire        lk_capture = lk_reloc && lk_op_s7[SCTL_OP_CAPTURE_BIT];
-  wire        lk_move = lk_reloc && !lk_op_s7[SCTL_OP_CAPTURE_BIT];
+  wire        lk_pass = lk_kind_s7[SCTL_KIND_PASS];
+  wire        lk_inval = lk_kind_s7[SCTL_KIND_INVAL];
+  wire        lk_capture = lk_kind_s7[SCTL_KIND_CAPTURE];
+  wire        lk_move = lk_kind_s7[SCTL_KIND_MOVE];
+  wire        lk_demand = lk_kind_s7[SCTL_KIND_DEMAND];
+  wire        lk_replay = lk_kind_s7[SCTL_KIND_REPLAY];
 
   // While lost dirty data is flagged, a miss other than a full-line write
   // answers with an error, because memory may hold a stale copy of the line.
@@ -257,9 +257,9 @@ module bslc_sctl_decide_chain #(
         lk_q2[SCTL_Q_TRK_LSB+:4] = lk_trk;
         lk_q2_vic_loc2 = 1'b1;
       end
-    end else if ((lk_src == SCTL_SRC_REPLAY) && retry_behind_waiting_s7) begin
+    end else if (lk_replay && retry_behind_waiting_s7) begin
       lk_act_squash = 1'b1;
-    end else if ((lk_src == SCTL_SRC_DEMAND) && retry_match_s7) begin
+    end else if (lk_demand && retry_match_s7) begin
       lk_act_retry = 1'b1;
       lk_hold_kind = SCTL_HOLD_ENTRY;
       lk_hold_idx  = {6'd0, retry_match_slot_s7};

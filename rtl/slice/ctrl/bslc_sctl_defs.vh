@@ -32,6 +32,18 @@ localparam [2:0] SCTL_PASS_MNT_LINE  = 3'd3;  // maintenance lookup of one line 
 localparam [2:0] SCTL_PASS_MNT_ROW   = 3'd4;  // maintenance read of one row of every bank
 localparam [2:0] SCTL_PASS_MNT_ENTRY = 3'd5;  // maintenance step on one entry of a walked row
 
+// OP KIND FLAGS OF THE SKEWED DECISION, REGISTERED BESIDE THE S7 OP
+localparam SCTL_KIND_PASS    = 0;
+localparam SCTL_KIND_INVAL   = 1;
+localparam SCTL_KIND_REDIRTY = 2;
+localparam SCTL_KIND_MNT     = 3;
+localparam SCTL_KIND_CAPTURE = 4;
+localparam SCTL_KIND_MOVE    = 5;
+localparam SCTL_KIND_DEMAND  = 6;
+localparam SCTL_KIND_REPLAY  = 7;
+localparam SCTL_KIND_WRITE   = 8;
+localparam SCTL_KIND_W       = 9;
+
 // INPUT FIFO ENTRY
 localparam SCTL_IN_W = 54;            // request, write slot, full-line flag
 

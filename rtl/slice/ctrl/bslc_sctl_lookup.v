@@ -3,7 +3,11 @@ module bslc_sctl_lookup #(
     parameter ROW_W = 10
 ) (
     // S7 op and tag entries
+    // Only the tag and the partition of the op are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input [       103:0] lk_op_s7,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input                lk_move_s7,   // registered kind flag of a destination pass
     input [16*ROW_W-1:0] lk_rows_s7,
     input [        15:0] lk_epoch_s7,
     input [        15:0] lk_fixed_s7,  // banks whose row the op fixed at I3
@@ -58,10 +62,9 @@ module bslc_sctl_lookup #(
   integer b;
 
   // OP FIELDS
-  wire [ 1:0] lk_src = lk_op_s7[SCTL_OP_SRC_LSB+:2];
   wire [ 3:0] lk_part = lk_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_PART_LSB+:BSLC_PART_W];
   wire [31:0] lk_tag = lk_op_s7[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W];
-  wire lk_move = (lk_src == SCTL_SRC_RELOC) && !lk_op_s7[SCTL_OP_CAPTURE_BIT];
+  wire        lk_move = lk_move_s7;
 
   // TAG ECC
   // The decision uses the stored bits. The decoder runs beside it and only
