@@ -216,44 +216,67 @@ module bslc_sctl_issue #(
       (take_mnt && mnt_data) || (take_mshr_pass && issue_pass_evict);
 
   // S0 OP
-  reg [SCTL_OP_W-1:0] issue_op;
+  // The replay head's valid is known late, because an older entry of its
+  // line can block it at the offer. The ops above and below it in the order
+  // are therefore built without it, and it only makes the final select.
+  wire issue_sel_high = mshr_pass_req || wbt_pass_req || issue_mnt_urgent;
+  wire issue_low_mnt = mnt_req && !reloc_req && issue_in_empty;
+  reg [SCTL_OP_W-1:0] issue_op_high;
+  reg [SCTL_OP_W-1:0] issue_op_replay;
+  reg [SCTL_OP_W-1:0] issue_op_low;
+  reg [SCTL_OP_W-1:0] issue_op_mnt;
   always @* begin
-    issue_op = {SCTL_OP_W{1'b0}};
+    // The reference bit tells S8 whether the op holds data credits.
+    issue_op_mnt = {SCTL_OP_W{1'b0}};
+    issue_op_mnt[SCTL_OP_SRC_LSB+:2]                           = SCTL_SRC_PASS;
+    issue_op_mnt[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W]               = mnt_kind;
+    issue_op_mnt[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]               = {5'd0, mnt_data};
+    issue_op_mnt[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W] = mnt_tag;
+    issue_op_mnt[SCTL_OP_ROW_LSB+:ROW_W]                       = mnt_row;
+    issue_op_mnt[SCTL_OP_AUX_LSB+:MNT_BANK_W]                  = mnt_bank;
+
+    // PASSES AND URGENT MAINTENANCE
+    issue_op_high = issue_op_mnt;
     if (mshr_pass_req) begin
-      issue_op[SCTL_OP_SRC_LSB+:2]                           = SCTL_SRC_PASS;
-      issue_op[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W]               = SCTL_PASS_INVAL;
-      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]               = mshr_pass_idx;
-      issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W] = mshr_pass_line;
+      issue_op_high = {SCTL_OP_W{1'b0}};
+      issue_op_high[SCTL_OP_SRC_LSB+:2]                           = SCTL_SRC_PASS;
+      issue_op_high[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W]               = SCTL_PASS_INVAL;
+      issue_op_high[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]               = mshr_pass_idx;
+      issue_op_high[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W] = mshr_pass_line;
     end else if (wbt_pass_req) begin
-      issue_op[SCTL_OP_SRC_LSB+:2]                           = SCTL_SRC_PASS;
-      issue_op[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W]               = SCTL_PASS_REDIRTY;
-      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]               = wbt_pass_idx;
-      issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W] = wbt_pass_line;
-    end else if (issue_sel_mnt) begin
-      // The reference bit tells S8 whether the op holds data credits.
-      issue_op[SCTL_OP_SRC_LSB+:2]                           = SCTL_SRC_PASS;
-      issue_op[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W]               = mnt_kind;
-      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]               = {5'd0, mnt_data};
-      issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W] = mnt_tag;
-      issue_op[SCTL_OP_ROW_LSB+:ROW_W]                       = mnt_row;
-      issue_op[SCTL_OP_AUX_LSB+:MNT_BANK_W]                  = mnt_bank;
-    end else if (retry_sel_valid) begin
-      issue_op[SCTL_OP_SRC_LSB+:2]             = SCTL_SRC_REPLAY;
-      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W] = {1'b0, retry_sel_slot};
-      issue_op[SCTL_OP_REQ_LSB+:BSLC_REQ_W]    = retry_sel_req;
-      issue_op[SCTL_OP_WSLOT_LSB+:5]           = retry_sel_wslot;
-      issue_op[SCTL_OP_WFULL_BIT]              = retry_sel_wfull;
+      issue_op_high = {SCTL_OP_W{1'b0}};
+      issue_op_high[SCTL_OP_SRC_LSB+:2]                           = SCTL_SRC_PASS;
+      issue_op_high[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W]               = SCTL_PASS_REDIRTY;
+      issue_op_high[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]               = wbt_pass_idx;
+      issue_op_high[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W] = wbt_pass_line;
+    end
+
+    // REPLAY
+    issue_op_replay = {SCTL_OP_W{1'b0}};
+    issue_op_replay[SCTL_OP_SRC_LSB+:2]             = SCTL_SRC_REPLAY;
+    issue_op_replay[SCTL_OP_REF_LSB+:SCTL_OP_REF_W] = {1'b0, retry_sel_slot};
+    issue_op_replay[SCTL_OP_REQ_LSB+:BSLC_REQ_W]    = retry_sel_req;
+    issue_op_replay[SCTL_OP_WSLOT_LSB+:5]           = retry_sel_wslot;
+    issue_op_replay[SCTL_OP_WFULL_BIT]              = retry_sel_wfull;
+
+    // IDLE MAINTENANCE, RELOCATION AND DEMAND
+    issue_op_low = {SCTL_OP_W{1'b0}};
+    if (issue_low_mnt) begin
+      issue_op_low = issue_op_mnt;
     end else if (issue_sel_reloc) begin
-      issue_op[SCTL_OP_SRC_LSB+:2]                             = SCTL_SRC_RELOC;
-      issue_op[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]                 = {reloc_capture, issue_reloc_trk};
-      issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W]   = reloc_tag;
-      issue_op[SCTL_OP_REQ_LSB+BSLC_REQ_PART_LSB+:BSLC_PART_W] = reloc_part;
-      issue_op[SCTL_OP_ROW_LSB+:ROW_W]                         = reloc_row;
+      issue_op_low[SCTL_OP_SRC_LSB+:2]                             = SCTL_SRC_RELOC;
+      issue_op_low[SCTL_OP_REF_LSB+:SCTL_OP_REF_W]                 = {reloc_capture, issue_reloc_trk};
+      issue_op_low[SCTL_OP_REQ_LSB+BSLC_REQ_TAG_LSB+:BSLC_TAG_W]   = reloc_tag;
+      issue_op_low[SCTL_OP_REQ_LSB+BSLC_REQ_PART_LSB+:BSLC_PART_W] = reloc_part;
+      issue_op_low[SCTL_OP_ROW_LSB+:ROW_W]                         = reloc_row;
     end else begin
-      issue_op[SCTL_OP_SRC_LSB+:2]  = SCTL_SRC_DEMAND;
-      issue_op[SCTL_OP_WFULL_BIT:0] = issue_in_head;
+      issue_op_low[SCTL_OP_SRC_LSB+:2]  = SCTL_SRC_DEMAND;
+      issue_op_low[SCTL_OP_WFULL_BIT:0] = issue_in_head;
     end
   end
+
+  wire [SCTL_OP_W-1:0] issue_op = issue_sel_high ? issue_op_high :
+      retry_sel_valid ? issue_op_replay : issue_op_low;
 
   // DECOUPLED FIELDS
   // An evict pass carries the whole request of its MSHR, so that its commit
