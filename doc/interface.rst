@@ -2445,9 +2445,11 @@ allowance ``Pp = 16`` cycles and the port queues given above.
        refetch hold. This covers an MSHR, a writeback tracker, a relocation
        tracker (whose destination pass waits at most ``T_W`` for a
        writeback tracker) and a maintenance clean (which holds its line
-       through a writeback tracker).
-     - ``max(T_R, T_W) + 64 + T_R``
-     - 9,986
+       through a writeback tracker). The invalidating pass of a failed fill
+       and the redirty pass of a failed clean are picked a cycle ahead of S0
+       from registered requests, which adds one cycle (the ``1``).
+     - ``max(T_R, T_W) + 64 + 1 + T_R``
+     - 9,987
    * - ``T_F``
      - Extra passes after tag errors. Each failing location costs a lookup
        at most two passes of at most ``Pp`` each.
@@ -2459,7 +2461,7 @@ allowance ``Pp = 16`` cycles and the port queues given above.
        pipeline, one relocation tracker and one maintenance step, and it
        and each of those ops may take the extra passes of ``T_F``.
      - ``(RETRY_DEPTH + 28)(T_L + Pp + T_F)``
-     - 607,800
+     - 607,860
    * - ``T_X``
      - Crossbar and admission. At most 16 ops of the slice input FIFO and
        ``3 W`` grants to other ports come first. Every reservation that
@@ -2469,7 +2471,7 @@ allowance ``Pp = 16`` cycles and the port queues given above.
        and relocation at its usual rate take ahead of demand are within
        ``Pp``.
      - ``ceil((16 + 3 W) / 16)(T_S + 2 Pp)``
-     - 1,215,664 (``W`` 1), 29,783,768 (``W`` 255)
+     - 1,215,784 (``W`` 1), 29,786,708 (``W`` 255)
    * - ``T_C``
      - Relocation catch-up after an array walk. Until the slice has caught
        up, relocation takes at most 17 of any 28 tag-pipeline slots ahead of
@@ -2492,11 +2494,11 @@ allowance ``Pp = 16`` cycles and the port queues given above.
    * - ``T_req``
      - Bound for one request.
      - ``G (T_X + T_S + T_C + T_E)``
-     - 59,448,576 (``W`` 1), 973,627,904 (``W`` 255)
+     - 59,454,336 (``W`` 1), 973,723,904 (``W`` 255)
 
-An accepted read or write therefore completes within 59,448,576 counted
+An accepted read or write therefore completes within 59,454,336 counted
 cycles at full size with equal weights (about 186 ms at 320 MHz), and within
-973,627,904 with a weight of 255. Smaller parameters give a smaller figure
+973,723,904 with a weight of 255. Smaller parameters give a smaller figure
 from the same formulas.
 
 A write to a line in motion is acknowledged after the check of the data it
@@ -2521,7 +2523,7 @@ counts that it actually meets replace the worst cases.
   are those in force.
 
 With ``L = 100`` and equal weights, a request alone on its lines and at its
-port (``g = 1``, ``n = n_open = 1``) completes within 109,338 counted cycles
+port (``g = 1``, ``n = n_open = 1``) completes within 109,347 counted cycles
 at full size.
 
 Watchdog

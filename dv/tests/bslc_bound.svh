@@ -7,6 +7,7 @@
 // writes those in which the master holds back W data.
 localparam int BOUND_Q = 16;
 localparam int BOUND_PP = 16;
+localparam int BOUND_PASS_PICK = 1;  // a pass request is registered a cycle ahead of S0
 localparam int BOUND_RETRY_DEPTH = 32;
 localparam int BOUND_CHECK_EVERY = 64;
 
@@ -59,7 +60,7 @@ function automatic longint unsigned bound_figure(int g, int n, int n_open, int w
   longint unsigned rounds;
   t_r = longint'(MSHRS + 33) * (BOUND_Q + 1) + longint'(l);
   t_w = longint'(WBTS + 17 + 288) * (BOUND_Q + 1) + longint'(l);
-  t_l = (t_r > t_w ? t_r : t_w) + 64 + t_r;
+  t_l = (t_r > t_w ? t_r : t_w) + 64 + BOUND_PASS_PICK + t_r;
   t_s = longint'(n) * (t_l + BOUND_PP);
   t_s_open = longint'(n_open) * (t_l + BOUND_PP);
   rounds = (16 + 3 * longint'(w) + 15) / 16;

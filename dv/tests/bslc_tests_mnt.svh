@@ -816,7 +816,7 @@ task automatic t_mnt_progress();
   for (int s = 0; s < SLICES; s++) if (mnt_dirty_in(s) > dirty_max) dirty_max = mnt_dirty_in(s);
   t_r = (MSHRS + 33) * 17 + 1000;
   t_w = (WBTS + 17 + 288) * 17 + 1000;
-  t_l = (t_w > t_r ? t_w : t_r) + 64 + t_r;
+  t_l = (t_w > t_r ? t_w : t_r) + 64 + 1 + t_r;
   bound = 16 * longint'(ROWS + dirty_max) + longint'(hot.size()) * (t_l + 16 + 16) + t_w;
 
   for (int p = 0; p < PORTS; p++) begin
