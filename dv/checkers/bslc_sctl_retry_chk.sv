@@ -10,7 +10,13 @@ module bslc_sctl_retry_chk #(
     input logic [DEPTH-1:0] retry_ready,
     input logic             retry_sel_take,
     input logic             head_valid_q,
-    input logic [      4:0] head_slot_q
+    input logic [      4:0] head_slot_q,
+    input logic [DEPTH-1:0] retry_valid_q,
+    input logic [DEPTH-1:0] retry_inflight_q,
+    input logic [      1:0] retry_gen_q     [DEPTH],
+    input logic [      7:0] head_first_hold,  // on-entry flag, holder slot, holder generation
+    input logic [      7:0] head_rest_hold,
+    input logic             head_blocked_q
 );
 
   // AGE STAMPS
@@ -65,6 +71,19 @@ module bslc_sctl_retry_chk #(
   else $error("%m: replay head is slot %0d, the oldest ready entry is slot %0d", head_slot_q,
               expect_slot_q);
 
+  // HEAD BLOCK
+  // The registered block must equal the test of the head's holder on the
+  // current entry state.
+  logic [7:0] hold_q;
+  always @(posedge clk) hold_q <= retry_sel_take ? head_rest_hold : head_first_hold;
+
+  a_retry_head_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_blocked_q == (hold_q[7] && retry_valid_q[hold_q[6:2]] &&
+                         !retry_inflight_q[hold_q[6:2]] &&
+                         retry_gen_q[hold_q[6:2]] == hold_q[1:0]))
+  else $error("%m: registered head block disagrees with holder slot %0d", hold_q[6:2]);
+
 endmodule
 
 bind bslc_sctl_retry bslc_sctl_retry_chk #(
@@ -78,5 +97,11 @@ bind bslc_sctl_retry bslc_sctl_retry_chk #(
     .retry_ready   (retry_ready),
     .retry_sel_take(retry_sel_take),
     .head_valid_q  (head_valid_q),
-    .head_slot_q   (head_slot_q)
+    .head_slot_q   (head_slot_q),
+    .retry_valid_q (retry_valid_q),
+    .retry_inflight_q(retry_inflight_q),
+    .retry_gen_q   (retry_gen_q),
+    .head_first_hold(head_first_fields[7:0]),
+    .head_rest_hold(head_rest_fields[7:0]),
+    .head_blocked_q(head_blocked_q)
 );

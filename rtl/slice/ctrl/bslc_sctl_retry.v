@@ -164,7 +164,8 @@ module bslc_sctl_retry #(
   // REPLAY HEAD
   // The oldest ready entry is registered with its request, so that S0 and the
   // IDF behind it start from flops. An older entry of the same line that is
-  // waiting again blocks the head, until the registered test drops it.
+  // waiting again blocks the head, until the registered test drops it. The
+  // low eight bits of the fields name that entry.
   wire [     4:0] head_first = retry_first_c;
   wire [     4:0] head_rest = retry_rest_c;
   wire [SEL_W-1:0] head_first_fields = {
@@ -188,9 +189,6 @@ module bslc_sctl_retry #(
   reg [47:0] head_req_q;
   reg [ 4:0] head_wslot_q;
   reg        head_wfull_q;
-  reg        head_on_entry_q;
-  reg [ 4:0] head_holder_q;
-  reg [ 1:0] head_holder_gen_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,14 +201,75 @@ module bslc_sctl_retry #(
   end
 
   always @(posedge clk) begin
-    {head_req_q, head_wslot_q, head_wfull_q, head_on_entry_q, head_holder_q, head_holder_gen_q} <=
-        retry_sel_take ? head_rest_fields : head_first_fields;
+    {head_req_q, head_wslot_q, head_wfull_q} <=
+        retry_sel_take ? head_rest_fields[SEL_W-1:8] : head_first_fields[SEL_W-1:8];
   end
 
-  wire head_blocked = head_on_entry_q && retry_valid_q[head_holder_q] &&
-      !retry_inflight_q[head_holder_q] && (retry_gen_q[head_holder_q] == head_holder_gen_q);
+  // HEAD BLOCK
+  // The block is registered with the head, from the entry state that the
+  // control block below writes in this cycle, so the offer to S0 reads flops
+  // only. Each candidate head is tested against the next state of its holder,
+  // and the late take of the current head chooses between the two results.
+  reg [DEPTH-1:0] retry_valid_d;
+  reg [DEPTH-1:0] retry_idle_d;  // not in flight, without a take of the head
+  reg [      1:0] retry_gen_d[0:DEPTH-1];
+  always @* begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      retry_valid_d[i] = retry_valid_q[i];
+      retry_idle_d[i]  = !retry_inflight_q[i];
+      retry_gen_d[i]   = retry_gen_q[i];
+      if (retry_leave && (retry_leave_slot == i[4:0])) begin
+        retry_valid_d[i] = 1'b0;
+        retry_idle_d[i]  = 1'b1;
+      end
+      if (retry_squash && (retry_squash_slot == i[4:0])) begin
+        retry_idle_d[i] = 1'b1;
+      end
+      if (retry_push && (retry_push_slot == i[4:0])) begin
+        retry_valid_d[i] = 1'b1;
+        retry_idle_d[i]  = 1'b1;
+      end
+      if (retry_push && retry_push_new && (retry_push_slot == i[4:0])) begin
+        retry_gen_d[i] = retry_gen_q[i] + 2'd1;
+      end
+    end
+  end
 
-  assign retry_sel_valid = head_valid_q && !head_blocked;
+  // A take marks the current head in flight, unless an S8 update of the same
+  // slot writes it in this cycle, which the control block orders after it.
+  wire head_take_kept = !(retry_leave && (retry_leave_slot == head_slot_q)) &&
+      !(retry_squash && (retry_squash_slot == head_slot_q)) &&
+      !(retry_push && (retry_push_slot == head_slot_q));
+
+  function blocked_by;
+    input on_entry;
+    input [4:0] holder;
+    input [1:0] holder_gen;
+    input take;
+    begin
+      blocked_by = on_entry && retry_valid_d[holder] && retry_idle_d[holder] &&
+          !(take && head_take_kept && (holder == head_slot_q)) &&
+          (retry_gen_d[holder] == holder_gen);
+    end
+  endfunction
+
+  wire head_blocked_first = blocked_by(
+      head_first_fields[7], head_first_fields[6:2], head_first_fields[1:0], 1'b0
+  );
+  wire head_blocked_rest = blocked_by(
+      head_rest_fields[7], head_rest_fields[6:2], head_rest_fields[1:0], 1'b1
+  );
+
+  reg head_blocked_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_blocked_q <= 1'b0;
+    end else begin
+      head_blocked_q <= retry_sel_take ? head_blocked_rest : head_blocked_first;
+    end
+  end
+
+  assign retry_sel_valid = head_valid_q && !head_blocked_q;
   assign retry_sel_slot  = head_slot_q;
   assign retry_sel_req   = head_req_q;
   assign retry_sel_wslot = head_wslot_q;
