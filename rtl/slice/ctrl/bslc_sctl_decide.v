@@ -350,7 +350,7 @@ module bslc_sctl_decide #(
   );
 
   // DECISION CHAIN
-  wire                        lk_act_retry;
+  wire                        lk_chain_retry;
   wire                        lk_act_squash;
   wire [SCTL_HOLD_KIND_W-1:0] lk_hold_kind;
   wire [ SCTL_HOLD_IDX_W-1:0] lk_hold_idx;
@@ -421,13 +421,12 @@ module bslc_sctl_decide #(
       .trk_dirty              (trk_dirty),
       .cap_row                (cap_row),
       .stop_row_s7            (stop_row_s7),
-      .mn_again               (mn_again),
       .mn_we                  (mn_we),
       .mn_entry               (mn_entry),
       .mn_q1_valid            (mn_q1_valid),
       .mn_q1                  (mn_q1),
       .mn_poison_clear        (mn_poison_clear),
-      .lk_act_retry           (lk_act_retry),
+      .lk_act_retry           (lk_chain_retry),
       .lk_act_squash          (lk_act_squash),
       .lk_hold_kind           (lk_hold_kind),
       .lk_hold_idx            (lk_hold_idx),
@@ -454,8 +453,13 @@ module bslc_sctl_decide #(
   // An error read again at a repaired location retires it, and its entry is
   // invalidated like an uncorrectable one. A location held by a relocation
   // tracker waits for the move, which clears it.
+  // A pass that goes again has already cleared its own write enables, so
+  // its enables skip the retry decision, which waits for the range and scope
+  // compares of maintenance.
+  wire        lk_act_retry = lk_pass ? mn_again : lk_chain_retry;
   wire        lk_commit = !lk_act_retry && !lk_act_squash;
-  wire [15:0] lk_op_we_final = lk_commit ? lk_op_we_all : 16'd0;
+  wire        lk_op_commit = !lk_chain_retry && !lk_act_squash;
+  wire [15:0] lk_op_we_final = (lk_pass || lk_op_commit) ? lk_op_we_all : 16'd0;
   wire [15:0] lk_ecc_err = lk_ecc_single | lk_ecc_double;
   wire [15:0] lk_retire = lk_ecc_err & rp_repaired_s7 & ~trk_loc_lock_s7;
 

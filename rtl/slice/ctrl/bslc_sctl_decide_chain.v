@@ -58,7 +58,6 @@ module bslc_sctl_decide_chain #(
     input [10:0] stop_row_s7,
 
     // maintenance and redirty decision
-    input              mn_again,
     input [      15:0] mn_we,
     input [ 16*39-1:0] mn_entry,
     input              mn_q1_valid,
@@ -234,8 +233,7 @@ module bslc_sctl_decide_chain #(
     end else if (lk_pass) begin
       // MAINTENANCE AND REDIRTY
       // A pass that must go again is returned to its source, never to the
-      // retry structure.
-      lk_act_retry    = mn_again;
+      // retry structure. Its retry flag is joined after the chain.
       lk_op_we        = mn_we;
       lk_q1_valid     = mn_q1_valid;
       lk_q1           = mn_q1;

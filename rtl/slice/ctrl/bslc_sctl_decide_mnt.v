@@ -232,13 +232,15 @@ module bslc_sctl_decide_mnt #(
         mn_lock_bank = mn_bank;
         mn_lock_row  = mn_row;
         mn_lock_tag  = mn_step_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W];
+        // The entry is built before the scope test, which only gates the
+        // write enable, so the range compares stay off the entry path.
+        if (mn_clean) begin
+          mn_entry[TE_W*mn_bank+:TE_W] = mn_step_ent & ~mn_dirty_bit;
+        end
         if (mn_step_scope && mn_step_locked) begin
           mn_again = 1'b1;
         end else if (mn_step_scope && (mn_drops || mn_step_dirty)) begin
           mn_we = mn_step_vec;
-          if (mn_clean) begin
-            mn_entry[TE_W*mn_bank+:TE_W] = mn_step_ent & ~mn_dirty_bit;
-          end
           if (!mn_inval && mn_step_dirty) begin
             mn_q1_valid = 1'b1;
             mn_q1       = make_wb(mn_bank, mn_row, mn_step_ent[BSLC_TE_TAG_LSB+:BSLC_TAG_W],
