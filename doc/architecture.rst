@@ -413,6 +413,12 @@ The tag pipeline takes one operation per cycle.
        MSHR other than the one offered is registered with its line, and it
        replaces the offered pass when S0 takes that pass or none is offered.
        A new pass request is therefore offered two cycles after it is set.
+       The redirty pass is picked the same way, straight from the data
+       side's requests, so no S0 choice and no IDF input reads the data
+       side. A redirty request falls only after its own pass has committed,
+       so a registered pick that S0 has not taken is still wanted.
+       The ops above the replay in the order and those below it are built
+       apart, and the offer of the replay head only makes the final select.
    * - I1 to I3
      - IDF of the tag under both key slots in parallel, two rounds per stage.
        An evict pass reads the reverse pointer here.
@@ -432,7 +438,14 @@ The tag pipeline takes one operation per cycle.
        comparisons run here and are registered for S7.
    * - S7
      - Tag data usable. Parallel tag compare on the stored bits, hit
-       vector, victim candidates and draw, poisoned-line check. The 16
+       vector, victim candidates and draw, poisoned-line check. The kind of
+       the op (pass, invalidate, redirty, maintenance, capture, move,
+       demand, replay, write) is decoded from the S6 op and registered
+       beside the S7 op, so the candidate pools, the draw and the data-op
+       records of the skewed decision start from flops. The tag write
+       enables of a maintenance or redirty pass do not wait for its retry
+       flag, because a pass that goes again has cleared its own enables, and
+       the entry of an entry step is built before its scope test. The 16
        SECDED decoders run beside the decision and feed only the repair
        write, a replay flag and the clear of the op's own write enables. An
        op that read any entry with a nonzero syndrome drops its decision,
@@ -608,8 +621,12 @@ Hazards
   holder released in cycle t therefore gives a ready bit in t + 1 and a
   replay at S0 in t + 2 at the earliest. The head is not offered to S0
   while it waits on an older entry of its line that is valid, not in
-  flight and of the generation the head recorded, tested on current state.
-  Such a head can be picked again for up to two cycles after the older
+  flight and of the generation the head recorded. That test is registered
+  with the head: it is worked out on the entry state that the S8 updates
+  and the take write in the same cycle, for the head picked with and
+  without the take, and the take chooses between the two results, so the
+  offer is a flop. The retry checker asserts that it equals the test on
+  current state. Such a head can be picked again for up to two cycles after the older
   entry failed, until its ready bit drops, and is held back each time, so
   the younger entry never passes the older one.
 
