@@ -241,24 +241,14 @@ module bslc_sctl_retry #(
       !(retry_squash && (retry_squash_slot == head_slot_q)) &&
       !(retry_push && (retry_push_slot == head_slot_q));
 
-  function blocked_by;
-    input on_entry;
-    input [4:0] holder;
-    input [1:0] holder_gen;
-    input take;
-    begin
-      blocked_by = on_entry && retry_valid_d[holder] && retry_idle_d[holder] &&
-          !(take && head_take_kept && (holder == head_slot_q)) &&
-          (retry_gen_d[holder] == holder_gen);
-    end
-  endfunction
-
-  wire head_blocked_first = blocked_by(
-      head_first_fields[7], head_first_fields[6:2], head_first_fields[1:0], 1'b0
-  );
-  wire head_blocked_rest = blocked_by(
-      head_rest_fields[7], head_rest_fields[6:2], head_rest_fields[1:0], 1'b1
-  );
+  wire [4:0] head_first_holder = head_first_fields[6:2];
+  wire [4:0] head_rest_holder = head_rest_fields[6:2];
+  wire head_blocked_first = head_first_fields[7] && retry_valid_d[head_first_holder] &&
+      retry_idle_d[head_first_holder] &&
+      (retry_gen_d[head_first_holder] == head_first_fields[1:0]);
+  wire head_blocked_rest = head_rest_fields[7] && retry_valid_d[head_rest_holder] &&
+      retry_idle_d[head_rest_holder] && !(head_take_kept && (head_rest_holder == head_slot_q)) &&
+      (retry_gen_d[head_rest_holder] == head_rest_fields[1:0]);
 
   reg head_blocked_q;
   always @(posedge clk or negedge rst_n) begin
