@@ -161,6 +161,14 @@ whole `make regress` run of revision bbe4104 (the RTL of 20d0f9f), and the
 two pipeline figures by the clean-clone CI run of b910efc. The performance
 tests fail when a target is missed.
 
+On fbb78f4 (the slice-control timing changes) `make perf` with `TEST_FILTER`
+on the lines that these changes can move gave 24 cycles for `lat_rd_hit`
+again. `perf_rd_hit`, `perf_reloc` and `perf_stream` ended without a figure
+after the simulator reported internal faults and restarted, on a machine
+loaded far beyond its cores, so those figures were not measured on these
+changes. `sctl_perf` (`make test`) gave 0.899 ops/cycle again on the
+RTL of c471b23.
+
 | Figure | Target | Skewed | Decoupled | Make target |
 |---|---|---|---|---|
 | Unloaded read hit, AR handshake to first R beat | at most 24 cycles | 24 cycles | 24 cycles | `make perf` (`lat_rd_hit`, `lat_rd_hit_dec`) |
@@ -182,9 +190,9 @@ misses.
 
 | Run | Target | Result | Make target |
 |---|---|---|---|
-| Whole design, skewed build | no negative slack on the ideal-clock path reports | not met: -2.2 ps with 17 endpoints below zero (total -22.8 ps), 1,391,139 cells (298,550 registers), all from the S7 op into the S8 data-op record of the decision. The best figure so far, from -84 ps | `make synth` |
-| Whole design, decoupled build | as above | not met: -86.9 ps with 58 endpoints below zero (total -2,526 ps), 1,475,950 cells (276,172 registers). Worst from a writeback-tracker release through the S0 op choice into the first IDF stage, then from the tag RAM output into the write enables of the decoupled commit (-74 ps). The best figure so far, from -267 ps | `make synth-decoupled` |
-| One skewed slice at 128 KiB | as above | met: +72.7 ps, no endpoint below zero, 312,042 cells (65,620 registers) | `make synth-slice` |
+| Whole design, skewed build | no negative slack on the ideal-clock path reports | met on 7488a75: +15.3 ps, no endpoint below zero, 1,390,198 cells (298,740 registers), 4.4 GB peak memory. The worst endpoints ran from the block of the replay head through the S0 select into the first IDF stage, which 5463881 registers with the head. On 20d0f9f the figure was -2.2 ps, from the S7 op into the S8 data-op record | `make synth` |
+| Whole design, decoupled build | as above | met on 7488a75: +60.5 ps, no endpoint below zero, 1,481,853 cells (276,328 registers), 5.1 GB peak memory. The worst endpoints run from the S7 epoch bits and the tag RAM output into the write enables of the decoupled commit. On 20d0f9f the figure was -86.9 ps, from a writeback-tracker release through the S0 op choice into the first IDF stage, and the commit path stood at -74 ps with the same logic | `make synth-decoupled` |
+| One skewed slice at 128 KiB | as above | met on fbb78f4: +109.2 ps, no endpoint below zero, 311,268 cells (65,662 registers). The worst endpoints run from the registered move flag of the S7 op through the victim draw into the S8 data-op record. On 7488a75 the figure was +116.5 ps and on 20d0f9f +72.7 ps | `make synth-slice` |
 | One decoupled slice at 128 KiB | as above | not met: -100.5 ps with 2 endpoints below zero, both in the holder generation of the decoupled commit record, 351,938 cells (67,359 registers). The reverse-pointer write (-3,595 ps on 1b00765) now goes through the RAM wrapper's write stage and is not among the 400 worst endpoints | `make synth-slice-decoupled` |
 | Layout of one skewed slice at 128 KiB, both corners | every net routed, no router violation, setup and hold met at WC and BC | met: no router violation; WC setup +513.9 ps and hold +45.8 ps, BC setup +1,320.8 ps and hold +8.7 ps | `make pnr` |
 | Layout of one decoupled slice at 128 KiB, both corners | as above | met: no router violation; WC setup +483.5 ps and hold +26.7 ps, BC setup +1,349.2 ps and hold +1.7 ps | `make pnr-decoupled` |
@@ -193,10 +201,16 @@ misses.
 | Synthesized slices against the RTL, unit by unit | every unit proved | met: all 22 units of the skewed slice and all 24 of the decoupled one, then both slice tops with the units as boxes | `make equiv-synth` |
 | One top-level test (`rnd`) on the synthesized netlist of the skewed top at 64 rows, from X | passes, every control output known after initialization | met: passed, 8,004 cycles checked, none unknown | `make gls` |
 
-Every figure of this table is of the RTL of revision 20d0f9f (the RTL of
-later revisions is the same), except `make gls`, which ran on 0c33a69
-because its testbench needed the owner-record backdoor left out of the
-netlist build. Synthesis keeps the slice's units as modules, and the
+The two whole-design rows and the skewed slice row are of the revisions they
+name. Every other figure of this table is of the RTL of revision 20d0f9f,
+except `make gls`, which ran on 0c33a69 because its testbench needed the
+owner-record backdoor left out of the netlist build. The slice-control
+changes from dba3bc9 to fbb78f4 (registered redirty pick, registered op
+kind of S7, registered head block, maintenance write enables) have not been
+through the decoupled slice synthesis, the layouts, the equivalence checks
+or the gate-level run. The whole design was not synthesized again on
+fbb78f4 in time, and its figures on 7488a75 do not include the registered
+head block and the maintenance write enables. Synthesis keeps the slice's units as modules, and the
 layouts take those netlists. On 8 cores shared with other runs, `make pnr`
 took 32 minutes of wall time and 37 CPU minutes, `make pnr-decoupled` 40 and
 48, `make equiv-synth` 22 and 21 for both builds, and `make synth` and
@@ -216,9 +230,11 @@ Verification beyond the tests (the mutants run in CI, the others outside it):
 Every known issue, missed target and feature not yet built is listed, a line
 and a reason each, in `dv/known_issues.list`. The main ones are:
 
-- both full-size builds and the decoupled 128 KiB slice miss the clock on
-  their ideal-clock path reports, by 2.2 ps, 86.9 ps and 100.5 ps
-  (timing:synthesis, timing:synthesis-decoupled, timing:slice-decoupled);
+- the decoupled 128 KiB slice misses the clock on its ideal-clock path
+  reports by 100.5 ps, and paths of the decoupled commit and of the skewed
+  victim draw moved by more than 100 ps between runs without a change
+  (timing:slice-decoupled, timing:decoupled-commit-depth,
+  timing:victim-draw-depth);
 - the full-size design is not checked for equivalence, only the 128 KiB
   slices (check:equivalence);
 - line and branch coverage has been measured on a subset of the list only
