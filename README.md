@@ -163,7 +163,7 @@ tests fail when a target is missed.
 
 On fbb78f4 (the slice-control timing changes) `make perf` with `TEST_FILTER`
 on the lines that these changes can move gave 24 cycles for `lat_rd_hit`
-again. `perf_rd_hit`, `perf_reloc` and `perf_stream` ended without a figure
+again, and `lat_rd_hit_dec` 24 cycles. `perf_rd_hit`, `perf_reloc` and `perf_stream` ended without a figure
 after the simulator reported internal faults and restarted, on a machine
 loaded far beyond its cores, so those figures were not measured on these
 changes. `sctl_perf` (`make test`) gave 0.899 ops/cycle again on the
@@ -190,7 +190,7 @@ misses.
 
 | Run | Target | Result | Make target |
 |---|---|---|---|
-| Whole design, skewed build | no negative slack on the ideal-clock path reports | met on 7488a75: +15.3 ps, no endpoint below zero, 1,390,198 cells (298,740 registers), 4.4 GB peak memory. The worst endpoints ran from the block of the replay head through the S0 select into the first IDF stage, which 5463881 registers with the head. On 20d0f9f the figure was -2.2 ps, from the S7 op into the S8 data-op record | `make synth` |
+| Whole design, skewed build | no negative slack on the ideal-clock path reports | met on fbb78f4: +112.6 ps, no endpoint below zero, 1,386,386 cells (298,718 registers), 4.5 GB peak memory. All 400 worst endpoints run from the read pointer of the data side's B queue into the poisoned-line table. On 7488a75 the figure was +15.3 ps, from the block of the replay head into the first IDF stage, and on 20d0f9f -2.2 ps, from the S7 op into the S8 data-op record | `make synth` |
 | Whole design, decoupled build | as above | met on 7488a75: +60.5 ps, no endpoint below zero, 1,481,853 cells (276,328 registers), 5.1 GB peak memory. The worst endpoints run from the S7 epoch bits and the tag RAM output into the write enables of the decoupled commit. On 20d0f9f the figure was -86.9 ps, from a writeback-tracker release through the S0 op choice into the first IDF stage, and the commit path stood at -74 ps with the same logic | `make synth-decoupled` |
 | One skewed slice at 128 KiB | as above | met on fbb78f4: +109.2 ps, no endpoint below zero, 311,268 cells (65,662 registers). The worst endpoints run from the registered move flag of the S7 op through the victim draw into the S8 data-op record. On 7488a75 the figure was +116.5 ps and on 20d0f9f +72.7 ps | `make synth-slice` |
 | One decoupled slice at 128 KiB | as above | not met: -100.5 ps with 2 endpoints below zero, both in the holder generation of the decoupled commit record, 351,938 cells (67,359 registers). The reverse-pointer write (-3,595 ps on 1b00765) now goes through the RAM wrapper's write stage and is not among the 400 worst endpoints | `make synth-slice-decoupled` |
@@ -208,8 +208,8 @@ owner-record backdoor left out of the netlist build. The slice-control
 changes from dba3bc9 to fbb78f4 (registered redirty pick, registered op
 kind of S7, registered head block, maintenance write enables) have not been
 through the decoupled slice synthesis, the layouts, the equivalence checks
-or the gate-level run. The whole design was not synthesized again on
-fbb78f4 in time, and its figures on 7488a75 do not include the registered
+or the gate-level run. The decoupled build was not synthesized again on
+fbb78f4 in time, and its figure on 7488a75 does not include the registered
 head block and the maintenance write enables. Synthesis keeps the slice's units as modules, and the
 layouts take those netlists. On 8 cores shared with other runs, `make pnr`
 took 32 minutes of wall time and 37 CPU minutes, `make pnr-decoupled` 40 and
