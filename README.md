@@ -166,8 +166,8 @@ on the lines that these changes can move gave 24 cycles for `lat_rd_hit`
 again, and `lat_rd_hit_dec` 24 cycles. `perf_rd_hit`, `perf_reloc` and `perf_stream` ended without a figure
 after the simulator reported internal faults and restarted, on a machine
 loaded far beyond its cores, so those figures were not measured on these
-changes. `sctl_perf` (`make test`) gave 0.899 ops/cycle again on the
-RTL of c471b23.
+changes. `sctl_perf` (`make test`) gave 0.899 ops/cycle again on
+fbb78f4.
 
 | Figure | Target | Skewed | Decoupled | Make target |
 |---|---|---|---|---|
