@@ -191,7 +191,7 @@ misses.
 | Run | Target | Result | Make target |
 |---|---|---|---|
 | Whole design, skewed build | no negative slack on the ideal-clock path reports | met on fbb78f4: +112.6 ps, no endpoint below zero, 1,386,386 cells (298,718 registers), 4.5 GB peak memory. All 400 worst endpoints run from the read pointer of the data side's B queue into the poisoned-line table. On 7488a75 the figure was +15.3 ps, from the block of the replay head into the first IDF stage, and on 20d0f9f -2.2 ps, from the S7 op into the S8 data-op record | `make synth` |
-| Whole design, decoupled build | as above | met on 7488a75: +60.5 ps, no endpoint below zero, 1,481,853 cells (276,328 registers), 5.1 GB peak memory. The worst endpoints run from the S7 epoch bits and the tag RAM output into the write enables of the decoupled commit. On 20d0f9f the figure was -86.9 ps, from a writeback-tracker release through the S0 op choice into the first IDF stage, and the commit path stood at -74 ps with the same logic | `make synth-decoupled` |
+| Whole design, decoupled build | as above | not met on fbb78f4: -237.6 ps with 349 endpoints below zero (total -7,554 ps), 1,480,370 cells (276,138 registers), 5.5 GB peak memory. Every endpoint below zero is in the decoupled commit, from the tag RAM output and the S7 epoch bits into its tag entries, write enables and records, and no shared path is among them. The same commit logic gave +60.5 ps on 7488a75 (no endpoint below zero) and -74 ps on 20d0f9f, where the worst path ran from a writeback-tracker release into the first IDF stage (-86.9 ps) | `make synth-decoupled` |
 | One skewed slice at 128 KiB | as above | met on fbb78f4: +109.2 ps, no endpoint below zero, 311,268 cells (65,662 registers). The worst endpoints run from the registered move flag of the S7 op through the victim draw into the S8 data-op record. On 7488a75 the figure was +116.5 ps and on 20d0f9f +72.7 ps | `make synth-slice` |
 | One decoupled slice at 128 KiB | as above | not met: -100.5 ps with 2 endpoints below zero, both in the holder generation of the decoupled commit record, 351,938 cells (67,359 registers). The reverse-pointer write (-3,595 ps on 1b00765) now goes through the RAM wrapper's write stage and is not among the 400 worst endpoints | `make synth-slice-decoupled` |
 | Layout of one skewed slice at 128 KiB, both corners | every net routed, no router violation, setup and hold met at WC and BC | met: no router violation; WC setup +513.9 ps and hold +45.8 ps, BC setup +1,320.8 ps and hold +8.7 ps | `make pnr` |
@@ -208,9 +208,7 @@ owner-record backdoor left out of the netlist build. The slice-control
 changes from dba3bc9 to fbb78f4 (registered redirty pick, registered op
 kind of S7, registered head block, maintenance write enables) have not been
 through the decoupled slice synthesis, the layouts, the equivalence checks
-or the gate-level run. The decoupled build was not synthesized again on
-fbb78f4 in time, and its figure on 7488a75 does not include the registered
-head block and the maintenance write enables. Synthesis keeps the slice's units as modules, and the
+or the gate-level run. Synthesis keeps the slice's units as modules, and the
 layouts take those netlists. On 8 cores shared with other runs, `make pnr`
 took 32 minutes of wall time and 37 CPU minutes, `make pnr-decoupled` 40 and
 48, `make equiv-synth` 22 and 21 for both builds, and `make synth` and
@@ -230,11 +228,12 @@ Verification beyond the tests (the mutants run in CI, the others outside it):
 Every known issue, missed target and feature not yet built is listed, a line
 and a reason each, in `dv/known_issues.list`. The main ones are:
 
-- the decoupled 128 KiB slice misses the clock on its ideal-clock path
-  reports by 100.5 ps, and paths of the decoupled commit and of the skewed
-  victim draw moved by more than 100 ps between runs without a change
-  (timing:slice-decoupled, timing:decoupled-commit-depth,
-  timing:victim-draw-depth);
+- the full-size decoupled build and the decoupled 128 KiB slice miss the
+  clock on their ideal-clock path reports by 237.6 ps and 100.5 ps, in the
+  decoupled commit, whose paths and those of the skewed victim draw moved
+  by more than 100 ps between runs without a change
+  (timing:synthesis-decoupled, timing:slice-decoupled,
+  timing:decoupled-commit-depth, timing:victim-draw-depth);
 - the full-size design is not checked for equivalence, only the 128 KiB
   slices (check:equivalence);
 - line and branch coverage has been measured on a subset of the list only
