@@ -2516,9 +2516,11 @@ allowance ``Pp = 16`` cycles and the port queues given above.
        refetch hold. This covers an MSHR, a writeback tracker, a relocation
        tracker (whose destination pass waits at most ``T_W`` for a
        writeback tracker) and a maintenance clean (which holds its line
-       through a writeback tracker).
-     - ``max(T_R, T_W) + 64 + T_R``
-     - 9,986
+       through a writeback tracker). The invalidating pass of a failed fill
+       and the redirty pass of a failed clean are picked a cycle ahead of S0
+       from registered requests, which adds one cycle (the ``1``).
+     - ``max(T_R, T_W) + 64 + 1 + T_R``
+     - 9,987
    * - ``T_F``
      - Extra passes after tag errors between two waits of an op. It is
        repeated ``R = 4`` times before the limit and then at most once for
@@ -2532,7 +2534,7 @@ allowance ``Pp = 16`` cycles and the port queues given above.
        pipeline, one relocation tracker and one maintenance step, and it
        and each of those ops may take the extra passes of ``T_F``.
      - ``(RETRY_DEPTH + 28)(T_L + Pp + T_F)``
-     - 627,000
+     - 627,060
    * - ``T_X``
      - Crossbar and admission. At most 16 ops of the slice input FIFO and
        ``3 W`` grants to other ports come first. Every reservation that
@@ -2542,7 +2544,7 @@ allowance ``Pp = 16`` cycles and the port queues given above.
        and relocation at its usual rate take ahead of demand are within
        ``Pp``.
      - ``ceil((16 + 3 W) / 16)(T_S + 2 Pp)``
-     - 1,254,064 (``W`` 1), 30,724,568 (``W`` 255)
+     - 1,254,184 (``W`` 1), 30,727,508 (``W`` 255)
    * - ``T_C``
      - Relocation catch-up after an array walk. Until the slice has caught
        up, relocation takes at most 17 of any 28 tag-pipeline slots ahead of
@@ -2565,11 +2567,11 @@ allowance ``Pp = 16`` cycles and the port queues given above.
    * - ``T_req``
      - Bound for one request.
      - ``G (T_X + T_S + T_C + T_E)``
-     - 61,291,776 (``W`` 1), 1,004,347,904 (``W`` 255)
+     - 61,297,536 (``W`` 1), 1,004,443,904 (``W`` 255)
 
-An accepted read or write therefore completes within 61,291,776 counted
+An accepted read or write therefore completes within 61,297,536 counted
 cycles at full size with equal weights (about 192 ms at 320 MHz), and within
-1,004,347,904 with a weight of 255. Smaller parameters give a smaller figure
+1,004,443,904 with a weight of 255. Smaller parameters give a smaller figure
 from the same formulas.
 
 A write to a line in motion is acknowledged after the check of the data it
@@ -2594,7 +2596,7 @@ counts that it actually meets replace the worst cases.
   are those in force.
 
 With ``L = 100`` and equal weights, a request alone on its lines and at its
-port (``g = 1``, ``n = n_open = 1``) completes within 112,218 counted cycles
+port (``g = 1``, ``n = n_open = 1``) completes within 112,227 counted cycles
 at full size.
 
 Watchdog

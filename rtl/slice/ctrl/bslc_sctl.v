@@ -523,6 +523,7 @@ module bslc_sctl #(
       .rst_n                  (rst_n),
       .lk_valid_s7            (sctl_v_s7),
       .lk_op_s7               (sctl_op_s7),
+      .lk_op_s6               (sctl_op_s6),
       .lk_rows_s7             (sctl_rows_s7),
       .lk_rows_s6             (sctl_rows_s6),
       .lk_op_s6               (sctl_op_s6),

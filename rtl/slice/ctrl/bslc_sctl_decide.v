@@ -11,6 +11,10 @@ module bslc_sctl_decide #(
     // S7 op
     input                lk_valid_s7,
     input [       103:0] lk_op_s7,
+    // Only the source, pass kind, capture and request op fields are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [       103:0] lk_op_s6,
+    /* verilator lint_on UNUSEDSIGNAL */
     input [16*ROW_W-1:0] lk_rows_s7,
     input [16*ROW_W-1:0] lk_rows_s6,  // for the repair table
     input [       103:0] lk_op_s6,
@@ -141,20 +145,54 @@ module bslc_sctl_decide #(
   integer b;
   integer m;
 
+  // OP KIND
+  // The kind of the op is decoded from the S6 op and registered beside it,
+  // because the S6 to S7 step never stalls. The victim pools and the data-op
+  // records then start from these flops rather than from a decode of the
+  // source and pass fields.
+  function [SCTL_KIND_W-1:0] op_kind;
+    input [SCTL_OP_W-1:0] op;
+    reg [1:0] src;
+    reg [2:0] sub;
+    begin
+      src = op[SCTL_OP_SRC_LSB+:2];
+      sub = op[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W];
+      op_kind = {SCTL_KIND_W{1'b0}};
+      op_kind[SCTL_KIND_PASS] = (src == SCTL_SRC_PASS);
+      op_kind[SCTL_KIND_INVAL] = (src == SCTL_SRC_PASS) && (sub == SCTL_PASS_INVAL);
+      op_kind[SCTL_KIND_REDIRTY] = (src == SCTL_SRC_PASS) && (sub == SCTL_PASS_REDIRTY);
+      op_kind[SCTL_KIND_MNT] = (src == SCTL_SRC_PASS) && (sub != SCTL_PASS_INVAL) &&
+          (sub != SCTL_PASS_REDIRTY);
+      op_kind[SCTL_KIND_CAPTURE] = (src == SCTL_SRC_RELOC) && op[SCTL_OP_CAPTURE_BIT];
+      op_kind[SCTL_KIND_MOVE] = (src == SCTL_SRC_RELOC) && !op[SCTL_OP_CAPTURE_BIT];
+      op_kind[SCTL_KIND_DEMAND] = (src == SCTL_SRC_DEMAND);
+      op_kind[SCTL_KIND_REPLAY] = (src == SCTL_SRC_REPLAY);
+      op_kind[SCTL_KIND_WRITE] =
+          (op[SCTL_OP_REQ_LSB+BSLC_REQ_OP_LSB+:BSLC_REQ_OP_W] == BSLC_OP_WRITE);
+    end
+  endfunction
+
+  reg [SCTL_KIND_W-1:0] lk_kind_s7_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_kind_s7_q <= {SCTL_KIND_W{1'b0}};
+    end else begin
+      lk_kind_s7_q <= op_kind(lk_op_s6);
+    end
+  end
+
   // OP FIELDS
-  wire [ 1:0] lk_src = lk_op_s7[SCTL_OP_SRC_LSB+:2];
   wire [47:0] lk_req = lk_op_s7[SCTL_OP_REQ_LSB+:BSLC_REQ_W];
   wire [ 4:0] lk_wslot = lk_op_s7[SCTL_OP_WSLOT_LSB+:5];
   wire        lk_wfull = lk_op_s7[SCTL_OP_WFULL_BIT];
   wire [ 5:0] lk_ref = lk_op_s7[SCTL_OP_REF_LSB+:SCTL_OP_REF_W];
-  wire        lk_pass = (lk_src == SCTL_SRC_PASS);
   wire [ 2:0] lk_sub = lk_op_s7[SCTL_OP_SUB_LSB+:SCTL_OP_SUB_W];
-  wire        lk_inval = lk_pass && (lk_sub == SCTL_PASS_INVAL);
-  wire        lk_redirty = lk_pass && (lk_sub == SCTL_PASS_REDIRTY);
-  wire        lk_mnt = lk_pass && !lk_inval && !lk_redirty;
-  wire        lk_reloc = (lk_src == SCTL_SRC_RELOC);
-  wire        lk_capture = lk_reloc && lk_op_s7[SCTL_OP_CAPTURE_BIT];
-  wire        lk_move = lk_reloc && !lk_op_s7[SCTL_OP_CAPTURE_BIT];
+  wire        lk_pass = lk_kind_s7_q[SCTL_KIND_PASS];
+  wire        lk_inval = lk_kind_s7_q[SCTL_KIND_INVAL];
+  wire        lk_redirty = lk_kind_s7_q[SCTL_KIND_REDIRTY];
+  wire        lk_mnt = lk_kind_s7_q[SCTL_KIND_MNT];
+  wire        lk_capture = lk_kind_s7_q[SCTL_KIND_CAPTURE];
+  wire        lk_move = lk_kind_s7_q[SCTL_KIND_MOVE];
 
   // TAG CHECK
   wire [      15:0] rp_retired_s7;
@@ -186,6 +224,7 @@ module bslc_sctl_decide #(
       .ROW_W(ROW_W)
   ) u_lookup (
       .lk_op_s7        (lk_op_s7),
+      .lk_move_s7      (lk_move),
       .lk_rows_s7      (lk_rows_s7),
       .lk_epoch_s7     (lk_epoch_s7),
       .lk_fixed_s7     (lk_fixed_s7),
@@ -312,7 +351,7 @@ module bslc_sctl_decide #(
   );
 
   // DECISION CHAIN
-  wire                        lk_act_retry;
+  wire                        lk_chain_retry;
   wire                        lk_act_squash;
   wire [SCTL_HOLD_KIND_W-1:0] lk_hold_kind;
   wire [ SCTL_HOLD_IDX_W-1:0] lk_hold_idx;
@@ -340,6 +379,7 @@ module bslc_sctl_decide #(
       .WBTS (WBTS)
   ) u_chain (
       .lk_op_s7               (lk_op_s7),
+      .lk_kind_s7             (lk_kind_s7_q),
       .lk_rows_s7             (lk_rows_s7),
       .lk_epoch_s7            (lk_epoch_s7),
       .kc_epoch               (kc_epoch),
@@ -382,13 +422,12 @@ module bslc_sctl_decide #(
       .trk_dirty              (trk_dirty),
       .cap_row                (cap_row),
       .stop_row_s7            (stop_row_s7),
-      .mn_again               (mn_again),
       .mn_we                  (mn_we),
       .mn_entry               (mn_entry),
       .mn_q1_valid            (mn_q1_valid),
       .mn_q1                  (mn_q1),
       .mn_poison_clear        (mn_poison_clear),
-      .lk_act_retry           (lk_act_retry),
+      .lk_act_retry           (lk_chain_retry),
       .lk_act_squash          (lk_act_squash),
       .lk_hold_kind           (lk_hold_kind),
       .lk_hold_idx            (lk_hold_idx),
@@ -415,8 +454,13 @@ module bslc_sctl_decide #(
   // An error read again at a repaired location retires it, and its entry is
   // invalidated like an uncorrectable one. A location held by a relocation
   // tracker waits for the move, which clears it.
+  // A pass that goes again has already cleared its own write enables, so
+  // its enables skip the retry decision, which waits for the range and scope
+  // compares of maintenance.
+  wire        lk_act_retry = lk_pass ? mn_again : lk_chain_retry;
   wire        lk_commit = !lk_act_retry && !lk_act_squash;
-  wire [15:0] lk_op_we_final = lk_commit ? lk_op_we_all : 16'd0;
+  wire        lk_op_commit = !lk_chain_retry && !lk_act_squash;
+  wire [15:0] lk_op_we_final = (lk_pass || lk_op_commit) ? lk_op_we_all : 16'd0;
   wire [15:0] lk_ecc_err = lk_ecc_single | lk_ecc_double;
   wire        rp_limit_s7;
   wire [15:0] rp_pick_s7;
@@ -506,8 +550,8 @@ module bslc_sctl_decide #(
   // Demands and replays hold an MSHR, a writeback tracker and two queue
   // entries from S0. Destination passes hold the last two. Whatever the
   // commit does not use goes back at S8.
-  wire lk_demand = lk_valid_s7 && (lk_src == SCTL_SRC_DEMAND);
-  wire lk_replay = lk_valid_s7 && (lk_src == SCTL_SRC_REPLAY);
+  wire lk_demand = lk_valid_s7 && lk_kind_s7_q[SCTL_KIND_DEMAND];
+  wire lk_replay = lk_valid_s7 && lk_kind_s7_q[SCTL_KIND_REPLAY];
   wire lk_held_mshr = lk_demand || lk_replay;
   wire lk_held_data = lk_held_mshr || (lk_valid_s7 && lk_move) ||
       (lk_valid_s7 && lk_mnt && lk_ref[0]);
@@ -679,7 +723,7 @@ module bslc_sctl_decide #(
     sctl_mshr_install_s8   <= lk_mshr_install;
     sctl_q1_s8             <= lk_q1_rec;
     sctl_q2_s8             <= lk_q2_rec;
-    sctl_retry_slot_s8     <= (lk_src == SCTL_SRC_REPLAY) ? lk_ref[4:0] : retry_free_slot;
+    sctl_retry_slot_s8     <= lk_kind_s7_q[SCTL_KIND_REPLAY] ? lk_ref[4:0] : retry_free_slot;
     sctl_hold_idx_s8       <= lk_hold_idx;
     sctl_hold_gen_s8       <= lk_hold_gen;
     sctl_poison_vec_s8     <= poison_match_s7;

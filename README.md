@@ -170,6 +170,14 @@ and gave the same figures (24 cycles, 127.7 bytes/cycle). `perf_stream_dec`
 and `perf_reloc_dec` were started on it and had not finished, so their
 figures are of the earlier RTL.
 
+On fbb78f4 (the slice-control timing changes) `make perf` with `TEST_FILTER`
+on the lines that these changes can move gave 24 cycles for `lat_rd_hit`
+again, and `lat_rd_hit_dec` 24 cycles. `perf_rd_hit`, `perf_reloc` and `perf_stream` ended without a figure
+after the simulator reported internal faults and restarted, on a machine
+loaded far beyond its cores, so those figures were not measured on these
+changes. `sctl_perf` (`make test`) gave 0.899 ops/cycle again on
+fbb78f4.
+
 | Figure | Target | Skewed | Decoupled | Make target |
 |---|---|---|---|---|
 | Unloaded read hit, AR handshake to first R beat | at most 24 cycles | 24 cycles | 24 cycles | `make perf` (`lat_rd_hit`, `lat_rd_hit_dec`) |
@@ -191,7 +199,7 @@ misses.
 
 | Run | Target | Result | Make target |
 |---|---|---|---|
-| Whole design, skewed build | no negative slack on the ideal-clock path reports | not met: -2.2 ps with 17 endpoints below zero (total -22.8 ps), 1,391,139 cells (298,550 registers), all from the S7 op into the S8 data-op record of the decision. The best figure so far, from -84 ps | `make synth` |
+| Whole design, skewed build | no negative slack on the ideal-clock path reports | met on fbb78f4: +112.6 ps, no endpoint below zero, 1,386,386 cells (298,718 registers), 4.5 GB peak memory. All 400 worst endpoints run from the read pointer of the data side's B queue into the poisoned-line table. On 7488a75 the figure was +15.3 ps, from the block of the replay head into the first IDF stage, and on 20d0f9f -2.2 ps, from the S7 op into the S8 data-op record | `make synth` |
 | Whole design, decoupled build | as above | not met on 9fc7485: -34.9 ps with 23 endpoints below zero (total -336.5 ps), 1,479,305 cells (276,850 registers), peak memory 4.96 GB. Worst from a writeback-tracker release through the S0 op choice into the first IDF stage, then in the decoupled commit record the forward-pointer field of a tag entry (-12.2 ps) and the pick's reverse pointer (-11.9 ps). No write enable of the decoupled commit is among the 400 worst endpoints. The best figure so far, from -86.9 ps on 20d0f9f. On bc69e7c the run gave -470.3 ps (86 endpoints below zero, 1,478,695 cells, peak memory 5.18 GB) from the pick's reverse pointer, then built at S8, into the write stage of the pointer array, and every other endpoint of the decoupled commit record had at least +20.1 ps. 329cfb5 builds that pointer at S7 again and was not synthesized at full size | `make synth-decoupled` |
 | One skewed slice at 128 KiB | as above | met on 5f5f6bd: +58.0 ps, no endpoint below zero, 332,741 cells (70,588 registers), against +72.7 ps and 312,042 cells (65,620 registers) before the tag repeat limit. The worst endpoints are the data-op records of the decision, and none of the 400 worst passes through the repair unit | `make synth-slice` |
 | One decoupled slice at 128 KiB | as above | met on 329cfb5: +82.2 ps, no endpoint below zero, 350,231 cells (67,563 registers), peak memory 2.29 GB. The worst endpoints are the pick's dirty bit and tag entries of the decoupled commit record, and the S7 decision chain itself is not among the 400 worst endpoints. bc69e7c gave +63.8 ps (350,118 cells) | `make synth-slice-decoupled` |
@@ -202,12 +210,14 @@ misses.
 | Synthesized slices against the RTL, unit by unit | every unit proved | met: all 22 units of the skewed slice and all 24 of the decoupled one, then both slice tops with the units as boxes | `make equiv-synth` |
 | One top-level test (`rnd`) on the synthesized netlist of the skewed top at 64 rows, from X | passes, every control output known after initialization | met: passed, 8,004 cycles checked, none unknown | `make gls` |
 
-Every figure of this table is of the RTL of revision 20d0f9f, except
-`make gls`, which ran on 0c33a69 because its testbench needed the
-owner-record backdoor left out of the netlist build, and the two decoupled
-synthesis rows, whose revisions they give. Those revisions change the
-decoupled slice control, and the decoupled layout and both equivalence rows
-of the decoupled slice were not rerun on them. Synthesis keeps the slice's units as modules, and the
+The two whole-design rows and the skewed slice row are of the revisions they
+name. Every other figure of this table is of the RTL of revision 20d0f9f,
+except `make gls`, which ran on 0c33a69 because its testbench needed the
+owner-record backdoor left out of the netlist build. The slice-control
+changes from dba3bc9 to fbb78f4 (registered redirty pick, registered op
+kind of S7, registered head block, maintenance write enables) have not been
+through the decoupled slice synthesis, the layouts, the equivalence checks
+or the gate-level run. Synthesis keeps the slice's units as modules, and the
 layouts take those netlists. On 8 cores shared with other runs, `make pnr`
 took 32 minutes of wall time and 37 CPU minutes, `make pnr-decoupled` 40 and
 48, `make equiv-synth` 22 and 21 for both builds, and `make synth` and
@@ -227,9 +237,12 @@ Verification beyond the tests (the mutants run in CI, the others outside it):
 Every known issue, missed target and feature not yet built is listed, a line
 and a reason each, in `dv/known_issues.list`. The main ones are:
 
-- both full-size builds and the decoupled 128 KiB slice miss the clock on
-  their ideal-clock path reports, by 2.2 ps, 86.9 ps and 100.5 ps
-  (timing:synthesis, timing:synthesis-decoupled, timing:slice-decoupled);
+- the full-size decoupled build and the decoupled 128 KiB slice miss the
+  clock on their ideal-clock path reports by 237.6 ps and 100.5 ps, in the
+  decoupled commit, whose paths and those of the skewed victim draw moved
+  by more than 100 ps between runs without a change
+  (timing:synthesis-decoupled, timing:slice-decoupled,
+  timing:decoupled-commit-depth, timing:victim-draw-depth);
 - the full-size design is not checked for equivalence, only the 128 KiB
   slices (check:equivalence);
 - line and branch coverage has been measured on a subset of the list only
