@@ -47,6 +47,7 @@ module bslc_sctl_limit_chk #(
 
 endmodule
 
+`default_nettype none
 bind bslc_sctl_decide_limit bslc_sctl_limit_chk #(
     .BANKS(BANKS),
     .LINES(LINES),
@@ -64,3 +65,4 @@ bind bslc_sctl_decide_limit bslc_sctl_limit_chk #(
     .valid_s8      (valid_s8),
     .act_s8        (act_s8)
 );
+`default_nettype wire

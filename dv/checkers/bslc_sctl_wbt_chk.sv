@@ -29,6 +29,7 @@ module bslc_sctl_wbt_chk #(
 
 endmodule
 
+`default_nettype none
 bind bslc_sctl_wbt bslc_sctl_wbt_chk #(
     .WBTS(WBTS)
 ) u_wbt_chk (
@@ -42,3 +43,4 @@ bind bslc_sctl_wbt bslc_sctl_wbt_chk #(
     .pick_line (wbt_pick_line_q),
     .take      (wbt_pass_take)
 );
+`default_nettype wire

@@ -526,7 +526,6 @@ module bslc_sctl #(
       .lk_op_s6               (sctl_op_s6),
       .lk_rows_s7             (sctl_rows_s7),
       .lk_rows_s6             (sctl_rows_s6),
-      .lk_op_s6               (sctl_op_s6),
       .lk_epoch_s7            (sctl_epoch_s7),
       .lk_fixed_s7            (sctl_fixed_s7),
       .lk_owner_s7            (sctl_owner_s7),

@@ -17,7 +17,6 @@ module bslc_sctl_decide #(
     /* verilator lint_on UNUSEDSIGNAL */
     input [16*ROW_W-1:0] lk_rows_s7,
     input [16*ROW_W-1:0] lk_rows_s6,  // for the repair table
-    input [       103:0] lk_op_s6,
     input [        15:0] lk_epoch_s7,
     input [        15:0] lk_fixed_s7,
     input [    16*5-1:0] lk_owner_s7,
