@@ -67,6 +67,7 @@ module bslc_sctl_dec_commit #(
     input [     23:0] lk_ecc_single_s7,
     input [     23:0] lk_ecc_double_s7,
     input [     23:0] lk_retire_s7,
+    input [     23:0] lk_err_pick_s7,  // the one failing entry that is rewritten
 
     // MSHR, queue and poison
     input              lk_mshr_alloc_s7,
@@ -191,6 +192,9 @@ module bslc_sctl_dec_commit #(
 
   // TAG ERRORS
   // An op that read a tag error replays, whatever the error report shows.
+  // The repair entries of every failing bank are built from the decoder
+  // flags, and only the picked one is written, because its enable is masked
+  // at S8. The pick thus stays off the path into the entry registers.
   wire [BANKS-1:0] lk_ecc_err = lk_ecc_single_s7 | lk_ecc_double_s7;
   wire             lk_tag_err = |lk_ecc_err;
 
@@ -324,7 +328,7 @@ module bslc_sctl_dec_commit #(
       dc_ev_miss_q <= lk_valid_s7 && lk_commit && lk_ev_miss_s7;
       dc_we_sel_q <= lk_valid_s7 ? lk_we_sel_s7 : {SCTL_DEC_WSEL_W{1'b0}};
       dc_we_commit_q <= lk_valid_s7 && lk_commit;
-      dc_err_q <= lk_valid_s7 ? lk_ecc_err : {BANKS{1'b0}};
+      dc_err_q <= lk_valid_s7 ? (lk_ecc_err & lk_err_pick_s7) : {BANKS{1'b0}};
       dc_alt_q <= lk_alt_vec_s7;
       dc_mshr_alloc_q <= lk_valid_s7 && lk_commit && lk_mshr_alloc_s7;
       dc_pass_q <= lk_pass_s7;

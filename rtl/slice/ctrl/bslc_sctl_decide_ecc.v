@@ -74,14 +74,16 @@ module bslc_sctl_decide_ecc #(
   // A correctable entry invalidated past the limit without a table record
   // loses nothing when its corrected entry is invalid or clean. It is then
   // reported as correctable, with the line address of the corrected entry.
+  // The keep flags and corrected tags of every bank are registered as they
+  // leave the decoders and picked at S8, so no pick of the corrected words
+  // follows the priority chain in the cycle of the RAM output register.
   reg [BANKS-1:0] pk_keep;
-  reg [     31:0] pk_tag;
+  reg [BANKS*32-1:0] pk_tags;
   always @* begin
-    pk_tag = 32'd0;
     for (b = 0; b < BANKS; b = b + 1) begin
       pk_keep[b] = lk_limit_s7 && lk_ecc_single_s7[b] && !lk_repaired_s7[b] &&
           !(lk_corr_s7[TE_W*b+BSLC_TE_VALID_BIT] && lk_corr_s7[TE_W*b+BSLC_TE_DIRTY_BIT]);
-      pk_tag = pk_tag | ({32{pick_s7[b]}} & lk_corr_s7[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W]);
+      pk_tags[32*b+:32] = lk_corr_s7[TE_W*b+BSLC_TE_TAG_LSB+:BSLC_TAG_W];
     end
   end
 
@@ -98,8 +100,8 @@ module bslc_sctl_decide_ecc #(
   reg                   ecc_rp_double_q;
   reg [            5:0] ecc_rp_syndrome_q;
   reg [     DENT_W-1:0] ecc_dent_q;
-  reg                   ecc_keep_q;
-  reg [           31:0] ecc_tag_q;
+  reg [      BANKS-1:0] ecc_keep_q;
+  reg [   BANKS*32-1:0] ecc_tags_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,7 +111,7 @@ module bslc_sctl_decide_ecc #(
       ecc_retire_q    <= {BANKS{1'b0}};
       ecc_rp_single_q <= 1'b0;
       ecc_rp_double_q <= 1'b0;
-      ecc_keep_q      <= 1'b0;
+      ecc_keep_q      <= {BANKS{1'b0}};
     end else begin
       ecc_valid_q     <= lk_valid_s7;
       ecc_single_q    <= lk_valid_s7 ? lk_ecc_single_s7 : {BANKS{1'b0}};
@@ -117,7 +119,7 @@ module bslc_sctl_decide_ecc #(
       ecc_retire_q    <= lk_valid_s7 ? lk_retire_s7 : {BANKS{1'b0}};
       ecc_rp_single_q <= lk_valid_s7 && lk_rp_single_s7;
       ecc_rp_double_q <= lk_valid_s7 && lk_rp_double_s7;
-      ecc_keep_q      <= lk_valid_s7 && |(pick_s7 & pk_keep);
+      ecc_keep_q      <= lk_valid_s7 ? pk_keep : {BANKS{1'b0}};
     end
   end
 
@@ -126,7 +128,7 @@ module bslc_sctl_decide_ecc #(
     ecc_rows_q        <= lk_rows_s7;
     ecc_rp_syndrome_q <= lk_rp_syndrome_s7;
     ecc_dent_q        <= lk_dent_s7;
-    ecc_tag_q         <= pk_tag;
+    ecc_tags_q        <= pk_tags;
   end
 
   // S8 CHOICE
@@ -156,11 +158,17 @@ module bslc_sctl_decide_ecc #(
   reg [      6:0] ecc_pick_syndrome;
   reg [ROW_W-1:0] ecc_pick_row;
   reg             ecc_pick_retire;
+  reg             ecc_pick_keep;
+  reg [     31:0] ecc_pick_tag;
   always @* begin
     ecc_pick_syndrome = 7'd0;
     ecc_pick_row      = {ROW_W{1'b0}};
     ecc_pick_retire   = 1'b0;
+    ecc_pick_keep     = 1'b0;
+    ecc_pick_tag      = 32'd0;
     for (b = 0; b < BANKS; b = b + 1) begin
+      ecc_pick_keep = ecc_pick_keep || (ecc_pick_vec[b] && ecc_keep_q[b]);
+      ecc_pick_tag = ecc_pick_tag | ({32{ecc_pick_vec[b]}} & ecc_tags_q[32*b+:32]);
       ecc_pick_syndrome = ecc_pick_syndrome | ({7{ecc_pick_vec[b]}} & ecc_syndrome_q[7*b+:7]);
       ecc_pick_row = ecc_pick_row |
           ({ROW_W{ecc_pick_vec[b]}} & ecc_rows_q[ROW_W*(b/SET_BANKS)+:ROW_W]);
@@ -175,7 +183,7 @@ module bslc_sctl_decide_ecc #(
   assign upd_retire_s8 = ecc_pick_retire;
 
   // S9 RECORD
-  wire ecc_pick_uncorr = ecc_any_uncorr && !ecc_keep_q;
+  wire ecc_pick_uncorr = ecc_any_uncorr && !ecc_pick_keep;
   wire ecc_rp_err = ecc_rp_single_q || ecc_rp_double_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -194,7 +202,7 @@ module bslc_sctl_decide_ecc #(
     ecc_dent_s9       <= ecc_dent_q;
     ecc_syndrome_s9   <= ecc_tag_err ? ecc_pick_syndrome : {1'b0, ecc_rp_syndrome_q};
     ecc_line_valid_s9 <= ecc_tag_err && !ecc_pick_uncorr;
-    ecc_tag_s9        <= ecc_pick_uncorr ? 32'd0 : ecc_tag_q;
+    ecc_tag_s9        <= ecc_pick_uncorr ? 32'd0 : ecc_pick_tag;
   end
 
 endmodule

@@ -98,7 +98,7 @@ make mutants
 | `make verilator` | the top-level lines of both builds in Verilator, one model per file list, top and test group (outside CI, slow to build) |
 | `make coverage` | line and branch coverage of `rtl/` from those Verilator runs, against 90%, with the exclusions in `dv/coverage/` (outside CI) |
 | `make formal` | the proofs at small sizes in `dv/formal/` (outside CI) |
-| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/`, each applied to a copy of the tree and run against its test |
+| `make mutants` | the 31 deliberate one-line faults of `dv/mutants/` (30 drawn with `shuf`, one added by hand for the writeback-tracker line lock), each applied to a copy of the tree and run against its test |
 | `make gls` | one top-level test on the synthesized netlist of a reduced top, from X, with a check that every control output is known (outside CI) |
 | `make synth`, `make synth-decoupled` | synthesis of the whole design in either build (outside CI) |
 | `make synth-slice`, `make synth-slice-decoupled` | synthesis of one 128 KiB slice in either build (outside CI) |
