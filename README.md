@@ -121,15 +121,16 @@ wall and CPU time of every test and their totals, and `make mutants` prints
 those of its runs. Unpinned, the simulator's helper threads spread over idle
 cores and took two to three times the CPU time for the same runs.
 
-On revision b3c3502 a clean clone, run as
-`env -i PATH=$PATH HOME=$(mktemp -d) bash -c '/usr/bin/time .ci/run'` on an
-8-core machine (8 test jobs) while coverage and proof runs kept its load
-average at 10 to 18, passed in 20 min 43 s of wall time and 59.6 CPU minutes
-(56.7 user, 2.9 system). Its 212 tests passed and the two known failing lines
-failed as listed, in 52.2 CPU minutes, the 30 mutants were all killed in 4.7,
-and lint, elaboration and the checks of the generated files took the rest.
-The CPU time of a run changes with the load of the machine, by up to half in
-the runs we made.
+On revision 67a45cd a clean clone, run as
+`env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash -c '/usr/bin/time -v bash .ci/run'`
+on an 8-core machine (8 test jobs) that was also running layout, equivalence
+and gate-level runs at a load average of 8 to 11, passed in 11 min 33 s of
+wall time and 44.8 CPU minutes (43.4 user, 1.4 system). Its 222 tests passed
+and the one known failing line (`dec_own_loc`) failed as listed, in 38.1 CPU
+minutes, the 31 mutants were all killed in 3.6, and lint, the bind check,
+elaboration and the checks of the generated files took the rest. The CPU
+time of a run changes with the load of the machine, by up to half in the
+runs we made.
 
 ### Full regression
 
@@ -161,75 +162,73 @@ checked against, as listed.
 ## Measured results
 
 The simulator figures come from the testbench against its memory model with a
-100-cycle read latency. They were printed by the `make perf` part of the
-whole `make regress` run of revision bbe4104 (the RTL of 20d0f9f), and the
-two pipeline figures by the clean-clone CI run of b910efc. The performance
-tests fail when a target is missed. After the rework of the decoupled slice
-control, `lat_rd_hit_dec` and `perf_rd_hit_dec` were run again on bc69e7c
-and gave the same figures (24 cycles, 127.7 bytes/cycle). `perf_stream_dec`
-and `perf_reloc_dec` were started on it and had not finished, so their
-figures are of the earlier RTL.
-
-On fbb78f4 (the slice-control timing changes) `make perf` with `TEST_FILTER`
-on the lines that these changes can move gave 24 cycles for `lat_rd_hit`
-again, and `lat_rd_hit_dec` 24 cycles. `perf_rd_hit`, `perf_reloc` and `perf_stream` ended without a figure
-after the simulator reported internal faults and restarted, on a machine
-loaded far beyond its cores, so those figures were not measured on these
-changes. `sctl_perf` (`make test`) gave 0.899 ops/cycle again on
-fbb78f4.
+100-cycle read latency. They were printed by `make perf` on revision ef7527e.
+The RTL of 3313382, which every synthesis and layout figure below is of,
+differs from it only in where the tag ECC report picks its corrected tag and
+in the write enable of the decoupled tag repair, which act only on tag errors,
+and no performance line injects one. The two pipeline figures come from
+`make test`. The performance tests fail when a target is missed.
 
 | Figure | Target | Skewed | Decoupled | Make target |
 |---|---|---|---|---|
 | Unloaded read hit, AR handshake to first R beat | at most 24 cycles | 24 cycles | 24 cycles | `make perf` (`lat_rd_hit`, `lat_rd_hit_dec`) |
 | Read-hit bandwidth, four ports with 16 single-line reads outstanding, half-cache working set | at least 115.2 bytes/cycle (90% of 128) | 127.1 bytes/cycle | 127.7 bytes/cycle | `make perf` (`perf_rd_hit`, `perf_rd_hit_dec`) |
-| Streaming misses with dirty writebacks, least busy downstream R channel, rekeying off | at least 85% | 91.3% | 93.4% | `make perf` (`perf_stream`, `perf_stream_dec`) |
-| The same with a 140-cycle write latency (reported only) | none | 91.8% | 80.9% | `make perf` (`perf_stream_wlat140`, `perf_stream_wlat140_dec`) |
-| The same with rekeying on (reported only) | none | 78.3% | 92.8% | `make perf` (`perf_stream_rekey`, `perf_stream_rekey_dec`) |
-| Relocation cost at one row per 64 accesses, against rekeying off | at most 3 points of 128 bytes/cycle | 2.51 points | 0.15 points | `make perf` (`perf_reloc`, `perf_reloc_dec`) |
-| Tag pipeline, slice-control read hits | one op per cycle | 0.899 ops/cycle, every lost cycle a RAW wait (461 of 4,447) | not measured | `make test` (`sctl_perf`) |
-| Data pipeline, read hits | one op per cycle | 0.998 ops/cycle | shared unit | `make test` (`sdat_perf_s1`) |
-| Protocol models | no error, no deadlock | no error, no deadlock; 636,402 states (messages) and 400,182 (pipeline, with the registered replay head) | no error, no deadlock; 198,444 states (evict pass, data-entry locks, dropped captures, writes in place in motion) | `make model` |
+| Streaming misses with dirty writebacks, least busy downstream R channel, rekeying off | at least 85% | 91.1% | 97.8% | `make perf` (`perf_stream`, `perf_stream_dec`) |
+| The same with a 140-cycle write latency (reported only) | none | 89.2% | 80.7% | `make perf` (`perf_stream_wlat140`, `perf_stream_wlat140_dec`) |
+| The same with rekeying on (reported only) | none | 77.7% | 93.8% | `make perf` (`perf_stream_rekey`, `perf_stream_rekey_dec`) |
+| Relocation cost at one row per 64 accesses, against rekeying off | at most 3 points of 128 bytes/cycle | 2.65 points | 0.17 points | `make perf` (`perf_reloc`, `perf_reloc_dec`) |
+| Tag pipeline, slice-control read hits | one op per cycle | 0.899 ops/cycle, every lost cycle a RAW wait (461 of 4,447) | not measured | `make test` (`sctl_perf`, on fbb78f4) |
+| Data pipeline, read hits | one op per cycle | 0.998 ops/cycle | shared unit | `make test` (`sdat_perf_s1`, on b910efc) |
+| Protocol models | no error, no deadlock | no error, no deadlock; 636,402 states (messages) and 400,182 (pipeline, with the registered replay head) | no error, no deadlock; 198,444 states (evict pass, data-entry locks, dropped captures, writes in place in motion) | `make model` (not rerun on these revisions) |
 
-Synthesis and layout run outside CI, at the slow corner and 3.125 ns. Synthesis
-gives two figures. Its estimate of the layout (wires, clock tree and port
-buffers) is the one the synthesis run works to, and it trades spare time for
-area by it. Its ideal-clock path reports leave nets of large fan-out
-unbuffered. We hold the design to the second, so every full-size run below
-misses.
+Synthesis and layout run outside CI, at the slow corner and 3.125 ns.
+Synthesis gives two figures. Its estimate of the layout (wires, clock tree
+and port buffers) is the one the synthesis run works to, and it trades spare
+time for area by it. Its ideal-clock path reports leave nets of large
+fan-out unbuffered. We hold the design to the second.
 
 | Run | Target | Result | Make target |
 |---|---|---|---|
-| Whole design, skewed build | no negative slack on the ideal-clock path reports | met on fbb78f4: +112.6 ps, no endpoint below zero, 1,386,386 cells (298,718 registers), 4.5 GB peak memory. All 400 worst endpoints run from the read pointer of the data side's B queue into the poisoned-line table. On 7488a75 the figure was +15.3 ps, from the block of the replay head into the first IDF stage, and on 20d0f9f -2.2 ps, from the S7 op into the S8 data-op record | `make synth` |
-| Whole design, decoupled build | as above | not met on 9fc7485: -34.9 ps with 23 endpoints below zero (total -336.5 ps), 1,479,305 cells (276,850 registers), peak memory 4.96 GB. Worst from a writeback-tracker release through the S0 op choice into the first IDF stage, then in the decoupled commit record the forward-pointer field of a tag entry (-12.2 ps) and the pick's reverse pointer (-11.9 ps). No write enable of the decoupled commit is among the 400 worst endpoints. The best figure so far, from -86.9 ps on 20d0f9f. On bc69e7c the run gave -470.3 ps (86 endpoints below zero, 1,478,695 cells, peak memory 5.18 GB) from the pick's reverse pointer, then built at S8, into the write stage of the pointer array, and every other endpoint of the decoupled commit record had at least +20.1 ps. 329cfb5 builds that pointer at S7 again and was not synthesized at full size | `make synth-decoupled` |
-| One skewed slice at 128 KiB | as above | met on 5f5f6bd: +58.0 ps, no endpoint below zero, 332,741 cells (70,588 registers), against +72.7 ps and 312,042 cells (65,620 registers) before the tag repeat limit. The worst endpoints are the data-op records of the decision, and none of the 400 worst passes through the repair unit | `make synth-slice` |
-| One decoupled slice at 128 KiB | as above | met on 329cfb5: +82.2 ps, no endpoint below zero, 350,231 cells (67,563 registers), peak memory 2.29 GB. The worst endpoints are the pick's dirty bit and tag entries of the decoupled commit record, and the S7 decision chain itself is not among the 400 worst endpoints. bc69e7c gave +63.8 ps (350,118 cells) | `make synth-slice-decoupled` |
-| Layout of one skewed slice at 128 KiB, both corners | every net routed, no router violation, setup and hold met at WC and BC | met: no router violation; WC setup +513.9 ps and hold +45.8 ps, BC setup +1,320.8 ps and hold +8.7 ps | `make pnr` |
-| Layout of one decoupled slice at 128 KiB, both corners | as above | met: no router violation; WC setup +483.5 ps and hold +26.7 ps, BC setup +1,349.2 ps and hold +1.7 ps | `make pnr-decoupled` |
+| Whole design, skewed build | no negative slack on the ideal-clock path reports | met: +83.1 ps, no endpoint below zero, 1,458,411 cells (320,222 registers). The worst endpoints run from the read pointer of the data side's B queue into the poisoned-line table | `make synth` |
+| Whole design, decoupled build | as above | met: +32.7 ps, no endpoint below zero, 1,595,577 cells (310,476 registers), 4.9 GB peak memory. The worst endpoints are the repair enables of the decoupled commit, from the tag RAM output. The decoupled commit paths have little margin and moved by more than 100 ps between earlier runs (timing:decoupled-commit-depth) | `make synth-decoupled` |
+| One skewed slice at 128 KiB | as above | met: +209.5 ps, no endpoint below zero, 331,258 cells (71,125 registers) | `make synth-slice` |
+| One decoupled slice at 128 KiB | as above | met: +101.8 ps, no endpoint below zero, 381,150 cells (75,788 registers) | `make synth-slice-decoupled` |
+| Layout of one skewed slice at 128 KiB, both corners | every net routed, no router violation, setup and hold met at WC and BC | met: no router violation; WC setup +608.4 ps and hold +46.2 ps, BC setup +1,356.3 ps and hold +9.2 ps | `make pnr` |
+| Layout of one decoupled slice at 128 KiB, both corners | as above | met: no router violation; WC setup +345.9 ps and hold +42.9 ps, BC setup +1,305.2 ps and hold +9.7 ps | `make pnr-decoupled` |
 | Routed skewed slice against its synthesized netlist | proof | proved | `make equiv-route` |
 | Routed decoupled slice against its synthesized netlist | proof | proved | `make equiv-route-decoupled` |
 | Synthesized slices against the RTL, unit by unit | every unit proved | met: all 22 units of the skewed slice and all 24 of the decoupled one, then both slice tops with the units as boxes | `make equiv-synth` |
 | One top-level test (`rnd`) on the synthesized netlist of the skewed top at 64 rows, from X | passes, every control output known after initialization | met: passed, 8,004 cycles checked, none unknown | `make gls` |
 
-The two whole-design rows and the skewed slice row are of the revisions they
-name. Every other figure of this table is of the RTL of revision 20d0f9f,
-except `make gls`, which ran on 0c33a69 because its testbench needed the
-owner-record backdoor left out of the netlist build. The slice-control
-changes from dba3bc9 to fbb78f4 (registered redirty pick, registered op
-kind of S7, registered head block, maintenance write enables) have not been
-through the decoupled slice synthesis, the layouts, the equivalence checks
-or the gate-level run. Synthesis keeps the slice's units as modules, and the
-layouts take those netlists. On 8 cores shared with other runs, `make pnr`
-took 32 minutes of wall time and 37 CPU minutes, `make pnr-decoupled` 40 and
-48, `make equiv-synth` 22 and 21 for both builds, and `make synth` and
-`make synth-decoupled` about 10 minutes each. Synthesis, layout and
-equivalence are described in `syn/README.rst`.
+Every figure of this table is of the RTL of revision 3313382, and later
+revisions change only the testbench, the known issues and the documents.
+Synthesis keeps the slice's units as modules, and the layouts take those
+netlists. On 8 cores shared with other runs, `make synth` took 15 minutes of
+wall time and `make synth-decoupled` 11, at about 5 GB each, and `make pnr`
+and `make pnr-decoupled` 17 and 26 minutes of flow time. Synthesis, layout and equivalence are
+described in `syn/README.rst`.
+
+The timing of the four synthesis runs was reached in two rounds of redesign,
+each ended by synthesis and a read of the 400 worst endpoints:
+
+- a writeback-tracker release of the data side no longer reaches S0 in its
+  own cycle, because the redirty and invalidating passes are picked a cycle
+  ahead from registered requests;
+- the skewed decision registers the op kind beside the S7 op and builds the
+  S8 data-op record from registered fields;
+- the decoupled decision ends S7 in one-hot choices of the holder and of the
+  bank vector to write, and builds the holder generation, the tag write
+  enables and the pick's fields at S8 from registers;
+- the tag ECC report picks its corrected tag at S8 from registered copies of
+  every bank, and the decoupled repair entries are built from the decoder
+  flags with only their write enable masked by the pick.
 
 Verification beyond the tests (the mutants run in CI, the others outside it):
 
 | Check | Target | Result | Make target |
 |---|---|---|---|
-| Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met in the clean-clone CI run of bbe4104: 30 of 30 caught, none waived or proved | `make mutants` |
-| Formal proofs at small sizes | every proof passes, bounded proofs at a depth whose cover run reaches every guarded state | met within bounded windows, on the RTL of b7b17c4 and the proof files of 23fd3c9: `make formal` passed all 13 runs in 53 min 31 s of wall time (107 CPU minutes) with three jobs. Skewed build: 25 cycles from reset (two MSHRs on one row reached at step 23), 20 cycles from reset with maintenance running (a maintenance step on a locked line at step 17), and 20 cycles from a state that three staged runs reach two cycles before the first row capture commits (a capture taking a tracker, a swap-entry write and a destination pass at steps 2, 9 and 11). Decoupled build: 20 cycles from reset, and 24 cycles from each of two states of a directed walk that wraps the data-entry pointer and starts a rekey (a held draw, an evict pass, two MSHRs on one row, a capture taking trackers, a dropped capture, a destination pass and a write in place on a line in motion). No proof is unbounded except the commit-order queue (k-induction), and nothing is proved between the windows (`formal:depth`, `formal:decoupled-reach`). Both planted lock faults are caught by the skewed proof (steps 24 and 23) and by `rnd`, and the planted writeback-tracker lock fault is caught by neither (`formal:wbt-fault`) | `make formal` |
+| Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met in the clean-clone CI run of 67a45cd: 31 of 31 caught (the 30 drawn faults and the writeback-tracker line-lock fault H01, added by hand), none waived or proved | `make mutants` |
+| Formal proofs at small sizes | every proof passes, bounded proofs at a depth whose cover run reaches every guarded state | not rerun on the RTL of 3313382 (`formal:not-rerun`). Met within bounded windows, on the RTL of b7b17c4 and the proof files of 23fd3c9: `make formal` passed all 13 runs in 53 min 31 s of wall time (107 CPU minutes) with three jobs. Skewed build: 25 cycles from reset (two MSHRs on one row reached at step 23), 20 cycles from reset with maintenance running (a maintenance step on a locked line at step 17), and 20 cycles from a state that three staged runs reach two cycles before the first row capture commits (a capture taking a tracker, a swap-entry write and a destination pass at steps 2, 9 and 11). Decoupled build: 20 cycles from reset, and 24 cycles from each of two states of a directed walk that wraps the data-entry pointer and starts a rekey (a held draw, an evict pass, two MSHRs on one row, a capture taking trackers, a dropped capture, a destination pass and a write in place on a line in motion). No proof is unbounded except the commit-order queue (k-induction), and nothing is proved between the windows (`formal:depth`, `formal:decoupled-reach`). Both planted lock faults are caught by the skewed proof (steps 24 and 23) and by `rnd`, and the planted writeback-tracker lock fault by neither there. That fault is now caught by the top-level test `wbt_lock` and is mutant H01 (`formal:wbt-fault`) | `make formal` |
 | Line and branch coverage of the RTL | 90% of lines and of branches in each build | not met, and partial: on the RTL tree of afb742b the passes of `make coverage` had results for 58 of the 214 lines of the list when read (the 32 core-group lines of both builds and 26 unit lines, 56 passing). They give 92.89% lines and 91.93% branches in the skewed build and 91.69% lines and 88.90% branches in the decoupled build (90.78% and 89.23% merged, `rtl/slice/ctrl` below 90%). The other lines had not run, some because their models were killed for lack of memory (`check:coverage`, `dv/coverage/README.rst`, Figures) | `make coverage`, `make coverage-report` |
 
 ## Known issues
@@ -237,22 +236,22 @@ Verification beyond the tests (the mutants run in CI, the others outside it):
 Every known issue, missed target and feature not yet built is listed, a line
 and a reason each, in `dv/known_issues.list`. The main ones are:
 
-- the full-size decoupled build and the decoupled 128 KiB slice miss the
-  clock on their ideal-clock path reports by 237.6 ps and 100.5 ps, in the
-  decoupled commit, whose paths and those of the skewed victim draw moved
-  by more than 100 ps between runs without a change
-  (timing:synthesis-decoupled, timing:slice-decoupled,
-  timing:decoupled-commit-depth, timing:victim-draw-depth);
+- a dirty line whose tag location still fails once an op is past its repeat
+  limit is lost, even when the error is correctable, and the loss is reported
+  through the lost-data flag and `ECC_UNCORR` (ecc:limit-dirty-loss,
+  ecc:limit-rounds, ecc:stuck-agree);
+- the decoupled commit paths meet the clock with little margin and moved by
+  more than 100 ps between runs (timing:decoupled-commit-depth,
+  timing:victim-draw-depth);
 - the full-size design is not checked for equivalence, only the 128 KiB
   slices (check:equivalence);
-- line and branch coverage has been measured on a subset of the list only
-  (check:coverage), and 37 cover points were not reached by it (cover:*);
-- the skewed relocation states are proved only for a window after one
-  reached state, and the decoupled proof ends without an answer
-  (formal:depth, formal:decoupled-reach);
-- the tag repeat limit is tested at the top level by one read only, and a
-  correctable dirty entry invalidated at the limit loses its line
-  (test:stuck-tag-reads, ecc:limit-dirty-loss);
+- line and branch coverage has run on 58 of the 214 lines of the list in its
+  last run, which was stopped before the list was through (check:coverage,
+  test:verilator-slow);
+- the proofs are bounded windows and were not rerun on the final RTL
+  (formal:depth, formal:decoupled-reach, formal:not-rerun);
+- `dec_own_loc` fails at seed 1, because its reach of the own-location case
+  depends on the random stream of the run (dec_own_loc);
 - CI runs `make lint test elab` and `make mutants` but neither coverage nor
   the proofs, above its ten-minute aim (ci:sign-off, ci:time), and measures
   the performance targets only in the unit benches (ci:targets).
