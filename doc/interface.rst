@@ -470,15 +470,16 @@ APB4 register port
    * - ``apb_pready``
      - 1
      - out
-     - Low in reset, high otherwise. There are no wait states.
+     - Low in reset (see `Reset and initialization`_), high otherwise.
+       There are no wait states.
    * - ``apb_pslverr``
      - 1
      - out
      - Set in the access phase of an access to an unmapped address or of a
        write to a read-only register. Such a write changes nothing.
 
-The register port works from reset release. It does not wait for
-initialization.
+The register port works from the cycle that `Reset and initialization`_
+gives and does not wait for initialization.
 
 Key port
 ~~~~~~~~
@@ -1808,9 +1809,9 @@ The full-size skewed build reads 0x204040A0.
      - ``KEY_READY``
      - The value of ``key_ready``.
 
-``STATUS`` is 0 in reset. ``KEY_READY`` rises when reset is released, so
-the register reads 0x10 until the first key is taken. ``EPOCH`` and
-``TRANSITION`` follow the rules of `Transitions`_.
+``STATUS`` is 0 in reset. ``KEY_READY`` rises with ``key_ready`` (see
+`Reset and initialization`_), so the register reads 0x10 until the first key
+is taken. ``EPOCH`` and ``TRANSITION`` follow the rules of `Transitions`_.
 
 ``RELOC_PERIOD`` holds the period in bits [15:0]. A value of 0 acts as 1.
 ``RELOC_PTR`` holds in bits [10:0] the lowest pointer ``P`` over the four
@@ -2419,8 +2420,8 @@ The block has one clock domain and one reset. A reset of the block is a
 reset of that whole domain, so the upstream masters, the memory controller
 and the entropy source are reset with it.
 
-While ``rst_n`` is low, and for the two cycles of its synchronizer after it
-rises, the block accepts no transfer on any port.
+While ``rst_n`` is low, and at the first three rising edges of ``clk`` at
+which it is high, the block accepts no transfer on any port.
 
 * Every READY output is low: ``s_axi_awready``, ``s_axi_wready``,
   ``s_axi_arready``, ``m_axi_bready``, ``m_axi_rready``, ``key_ready`` and
@@ -2441,7 +2442,8 @@ line is read only after it has been installed.
 
 After reset the block initializes.
 
-1. The APB port and ``key_ready`` come up when the synchronizer releases.
+1. ``apb_pready`` and ``key_ready`` are high from the cycle after the third
+   rising edge of ``clk`` at which ``rst_n`` is high.
 2. Every slice clears its tag arrays, one row of every bank per cycle, which
    takes ``ROWS`` cycles plus a few cycles of pipeline.
 3. The first key is taken from the key port into slot A of every slice, and
