@@ -1581,7 +1581,10 @@ Registers
 ---------
 
 The register port is APB4 with 32-bit registers at word offsets. Every
-access completes in its first access phase. An access to an unmapped offset,
+access completes in its first access phase. A read returns the register as
+it stood in the setup phase, and a write takes effect in the cycle after its
+access phase, except that the clear of a ``LOSS`` flag takes effect one
+cycle later (see ``LOSS`` under `Fields`_). An access to an unmapped offset,
 or a write to a read-only register, completes with PSLVERR and changes
 nothing. Reserved bits read as zero and ignore writes. Every register takes
 its reset value when ``rst_n`` is asserted.
