@@ -2642,10 +2642,10 @@ reported beside the make target that produced them.
      - At least 90% of 128 bytes per cycle, so at least 115.2 bytes of R
        data per cycle summed over the four ports
      - All four ports issue single-line cacheable reads (ARLEN 1, ARSIZE 5,
-       line-aligned) with 16 outstanding each and RREADY high. Addresses
-       are uniform random over resident lines. The working set is half the
-       cache (32,768 lines at full size) and is installed before the
-       window. Rekeying is off.
+       line-aligned) with 16 outstanding per port, each with an ID drawn at
+       random from 16, and RREADY high. Addresses are uniform random over
+       resident lines. The working set is half the cache (32,768 lines at
+       full size) and is installed before the window. Rekeying is off.
    * - Streaming misses
      - Each downstream R channel transfers a beat in at least 85% of cycles
      - Rekeying is off. Each port reads its own sequential stream of
