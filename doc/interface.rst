@@ -1054,20 +1054,21 @@ and 2,000 grants, for example, every share is within 0.4 percentage points of
 Victim selection
 ~~~~~~~~~~~~~~~~
 
-A fill chooses among its candidate locations, one row in each of the 16
-banks in the skewed build. Locations held by an operation in flight are
-excluded, invalid locations are preferred, and the choice among the rest is
-pseudo-random from a keyed generator. When the requesting partition holds at
-least ``PART_CAP / 4`` lines in the slice (integer division), the fill
-replaces one of that partition's own lines among the candidates if there is
-one, and otherwise follows the normal rule. The count that the fill sees can
-miss the lines installed by the two commits just ahead of its own. A cap
-therefore limits where a partition allocates and never stalls it. A slice
-can hold more than ``PART_CAP / 4`` lines of the partition, by up to two for
-the stale count and by one for each fill at or over the cap whose candidates
-hold none of its lines. A cap reserves nothing, so fills of other partitions
-can take the capped partition below its cap. A request whose candidates are
-all held waits and retries.
+A fill, which is the install of any allocating miss, read or write, chooses
+among its candidate locations, one row in each of the 16 banks in the skewed
+build. Locations held by an operation in flight are excluded, invalid
+locations are preferred, and the choice among the rest is pseudo-random from a
+keyed generator. When the requesting partition holds at least ``PART_CAP / 4``
+lines in the slice (integer division), the fill replaces one of that
+partition's own lines among the candidates if there is one, and otherwise
+follows the normal rule. The count that the fill sees can miss the lines
+installed by the two commits just ahead of its own. A cap therefore limits
+where a partition allocates and never stalls it. A slice can hold more than
+``PART_CAP / 4`` lines of the partition, by up to two for the stale count and
+by one for each fill at or over the cap whose candidates hold none of its
+lines. A cap reserves nothing, so fills of other partitions can take the
+capped partition below its cap. A request whose candidates are all held waits
+and retries.
 
 In the decoupled build the candidates are the 24 tag locations of the two
 rows of the request (12 ways in each skew), and the data entry is chosen
