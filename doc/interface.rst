@@ -1254,7 +1254,8 @@ Operations
    * - Clean-invalidate
      - Written back and removed
      - Removed
-     - As for invalidate
+     - As for invalidate, apart from the lines of its own failed writebacks
+       (see `Writebacks and errors`_)
 
 Invalidate is meant for data that software no longer needs. It discards
 dirty data silently, and no status bit reports it.
@@ -1311,8 +1312,9 @@ line is in scope.
 * Locked lines. A resident line whose fill, move or clean is in flight is
   retried by the slice until its holder releases it, and is never skipped. A
   line that is not resident needs nothing, except that an invalidate or
-  clean-invalidate waits for a writeback of the line in flight to end,
-  because a failed writeback adds the line to the poisoned-line table.
+  clean-invalidate waits for a writeback of the line in flight to end and
+  then removes the line from the poisoned-line table, because a failed
+  writeback adds it there.
 
 Writebacks and errors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1338,7 +1340,8 @@ requests for it wait, and it is never chosen as a victim or moved.
        ``IRQ_STATUS.WB_ERR`` is not.
    * - Clean-invalidate, B with SLVERR or DECERR, or uncorrectable data
      - As for a dirty victim (see `Errors`_). The line enters the
-       poisoned-line table. ``MNT_STATUS.WB_ERROR`` is set as well.
+       poisoned-line table and stays there when the operation completes.
+       ``MNT_STATUS.WB_ERROR`` is set as well.
 
 Completion and refusal
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2388,7 +2391,7 @@ Every lookup checks it.
 * A full-line write of a listed line removes it from the table and is then
   handled normally.
 * A maintenance invalidate or clean-invalidate that covers a listed line
-  removes it.
+  removes it, as `Maintenance`_ gives.
 * Reset empties the table.
 
 A line already listed is not added again. When a line must be added to a
