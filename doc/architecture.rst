@@ -974,9 +974,11 @@ trackers are free. The epoch parity then flips and the key port opens again.
 
 * Each slice counts its own demand accesses and owes one row per
   ``RELOC_PERIOD`` accesses. Relocation passes normally take S0 slots that
-  demand leaves free. A debt of two rows raises them above demand, so the rate
-  in accesses holds under any load. Without traffic a slice finishes the rows
-  it owes and goes quiet.
+  demand leaves free. A debt of two rows raises them above demand, so the
+  rate in accesses holds while relocation can move rows as fast as they fall
+  due. When demand is faster the debt grows and is paid ahead of demand, as
+  the interface specification states (Address mapping, Rows). Without
+  traffic a slice finishes the rows it owes and goes quiet.
 * Stop. For row ``r`` the engine first stops demand fills from choosing any
   location of row index ``r``, in every bank and either epoch. A demand miss
   whose only candidates lie in the stopped row waits in the retry FIFO with

@@ -280,7 +280,8 @@ Budgets
        is measured with rekeying off, since the requirements state the
        relocation cost only against read hits, and the rekey-on figure is
        reported. Overdue relocation takes priority, so its rate in accesses
-       holds.
+       holds while relocation can keep up with demand (Interface
+       specification, Rows).
      - Top-level ``perf_stream`` (rekeying off, target 85%) and
        ``perf_stream_rekey`` (rekeying on, reported). Both exist.
    * - BU-4

@@ -530,9 +530,8 @@ A key taken after the first one starts a transition. With the handshake in
 cycle ``t``, the key is written in cycle ``t+1`` into the next slot of every
 slice, the slot that ``STATUS.EPOCH`` does not name. The transition runs from
 cycle ``t+2``, and ``STATUS.TRANSITION`` reads 1 while it runs. During a
-transition every slice relocates its rows as given in `Rows`_, one row per
-``RELOC_PERIOD`` demand accesses of that slice, so a transition advances
-only with demand traffic.
+transition every slice relocates its rows at the rate that `Rows`_ gives,
+so a transition advances only with demand traffic.
 
 The transition ends once every slice has passed its last row
 (``P = ROWS``) and freed every relocation tracker. When it ends, these
@@ -627,13 +626,16 @@ in bank ``b`` uses
 
 Rows below ``P`` have been relocated. ``P`` starts at 0 when the transition
 starts and steps by one row at a time, one row per ``RELOC_PERIOD`` demand
-line requests that reach the slice, so a slice without traffic does not move
-its pointer. In the decoupled build a row whose capture is dropped, as
-`Protocol model findings`_ states, is relocated once the evict passes owed
-at the drop have committed. ``P`` can then fall behind that rate for as long
-as they take, and the rows owed are kept. A tag entry records in its epoch
-bit the slot whose key produced its row. When the transition ends the next
-key becomes current, ``STATUS.EPOCH`` flips and ``P`` no longer applies.
+line requests that reach the slice, or as fast as relocation can move rows
+when demand is faster (see `Walks`_). The rows that fall due meanwhile are
+owed and are relocated ahead of demand. A slice without traffic therefore
+moves its pointer only over the rows it owes. In the decoupled build a row
+whose capture is dropped, as `Protocol model findings`_ states, is relocated
+once the evict passes owed at the drop have committed. ``P`` can then fall
+behind for as long as they take, and the rows owed are kept. A tag entry
+records in its epoch bit the slot whose key produced its row. When the
+transition ends the next key becomes current, ``STATUS.EPOCH`` flips and ``P``
+no longer applies.
 
 A line can sit only at the row of its bank that a lookup of its address
 would use. A residency check rebuilds the line address of a valid entry from
@@ -1300,7 +1302,7 @@ line is in scope.
   at most once between the start and the completion. The slice keeps
   counting its demand accesses during the walk, and afterwards it relocates
   the rows it owes ahead of demand, as for any overdue row, so the pointer
-  rate of `Transitions`_ holds again once it has caught up. Each row takes
+  rate of `Rows`_ holds again once it has caught up. Each row takes
   one capture and one destination pass per captured line, and a capture
   starts at least 20 cycles after the pointer last stepped and takes 8 cycles
   to commit. Until the slice has caught up, relocation therefore takes at

@@ -44,7 +44,8 @@ one interrupt reports errors.
   set to 1 and has no swap buffer.
 - Rekeying under live traffic. A new key from the key port starts a
   transition, and each slice moves its lines row by row to their new-key
-  rows, one row per `RELOC_PERIOD` demand accesses. The skewed build moves
+  rows, one row per `RELOC_PERIOD` demand accesses while relocation keeps up
+  (Interface specification, Rows). The skewed build moves
   them through 16 relocation trackers and a 16-line swap buffer that merges
   writes to lines in motion. The decoupled build moves only the tags, through
   24 trackers, and writes to a line in motion land in its data entry.
