@@ -290,7 +290,8 @@ Budgets
      - minor
      - The streaming test uses INCR bursts of four lines.
      - Top-level ``perf_stream`` (INCR bursts of four lines, cache
-       pre-dirtied, short window). Exists.
+       pre-dirtied, the window of Interface specification, Performance
+       targets). Exists.
    * - BU-5
      - Victims turn clean under random replacement, and the budget table
        lacked the tag pipeline row.
@@ -298,7 +299,8 @@ Budgets
      - The cache is pre-dirtied and the measurement window is short. The row
        is in the table.
      - Top-level ``perf_stream`` (INCR bursts of four lines, cache
-       pre-dirtied, short window). Exists.
+       pre-dirtied, the window of Interface specification, Performance
+       targets). Exists.
    * - BU-6
      - MSHR hold time includes the writeback B latency.
      - minor

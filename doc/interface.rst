@@ -2657,10 +2657,11 @@ reported beside the make target that produced them.
      - Rekeying is off. Each port reads its own sequential stream of
        non-resident lines in INCR bursts of four lines (ARLEN 7, ARSIZE 5,
        256-byte aligned, read-allocate) with 32 outstanding. The cache is
-       filled with dirty lines beforehand, so every miss writes back a
-       dirty victim, and the window is short enough that victims stay
-       dirty. The memory model answers reads after 100 cycles and writes
-       after 100 cycles with no backpressure. The figure with a write
+       filled with dirty lines beforehand, so every miss writes back a dirty
+       victim. The figure is taken over the 3,000 cycles that start 1,500
+       cycles after the first read of the stream, which is short enough that
+       victims stay dirty. The memory model answers reads after 100 cycles and
+       writes after 100 cycles with no backpressure. The figure with a write
        latency of 140 cycles (the design review's longer B latency) is
        reported but is not a target.
    * - Relocation cost, both builds
