@@ -280,7 +280,8 @@ Budgets
        is measured with rekeying off, since the requirements state the
        relocation cost only against read hits, and the rekey-on figure is
        reported. Overdue relocation takes priority, so its rate in accesses
-       holds.
+       holds while relocation can keep up with demand (Interface
+       specification, Rows).
      - Top-level ``perf_stream`` (rekeying off, target 85%) and
        ``perf_stream_rekey`` (rekeying on, reported). Both exist.
    * - BU-4
@@ -289,7 +290,8 @@ Budgets
      - minor
      - The streaming test uses INCR bursts of four lines.
      - Top-level ``perf_stream`` (INCR bursts of four lines, cache
-       pre-dirtied, short window). Exists.
+       pre-dirtied, the window of Interface specification, Performance
+       targets). Exists.
    * - BU-5
      - Victims turn clean under random replacement, and the budget table
        lacked the tag pipeline row.
@@ -297,7 +299,8 @@ Budgets
      - The cache is pre-dirtied and the measurement window is short. The row
        is in the table.
      - Top-level ``perf_stream`` (INCR bursts of four lines, cache
-       pre-dirtied, short window). Exists.
+       pre-dirtied, the window of Interface specification, Performance
+       targets). Exists.
    * - BU-6
      - MSHR hold time includes the writeback B latency.
      - minor

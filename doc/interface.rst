@@ -470,15 +470,16 @@ APB4 register port
    * - ``apb_pready``
      - 1
      - out
-     - Low in reset, high otherwise. There are no wait states.
+     - Low in reset (see `Reset and initialization`_), high otherwise.
+       There are no wait states.
    * - ``apb_pslverr``
      - 1
      - out
      - Set in the access phase of an access to an unmapped address or of a
        write to a read-only register. Such a write changes nothing.
 
-The register port works from reset release. It does not wait for
-initialization.
+The register port works from the cycle that `Reset and initialization`_
+gives and does not wait for initialization.
 
 Key port
 ~~~~~~~~
@@ -529,9 +530,8 @@ A key taken after the first one starts a transition. With the handshake in
 cycle ``t``, the key is written in cycle ``t+1`` into the next slot of every
 slice, the slot that ``STATUS.EPOCH`` does not name. The transition runs from
 cycle ``t+2``, and ``STATUS.TRANSITION`` reads 1 while it runs. During a
-transition every slice relocates its rows as given in `Rows`_, one row per
-``RELOC_PERIOD`` demand accesses of that slice, so a transition advances
-only with demand traffic.
+transition every slice relocates its rows at the rate that `Rows`_ gives,
+so a transition advances only with demand traffic.
 
 The transition ends once every slice has passed its last row
 (``P = ROWS``) and freed every relocation tracker. When it ends, these
@@ -626,13 +626,16 @@ in bank ``b`` uses
 
 Rows below ``P`` have been relocated. ``P`` starts at 0 when the transition
 starts and steps by one row at a time, one row per ``RELOC_PERIOD`` demand
-line requests that reach the slice, so a slice without traffic does not move
-its pointer. In the decoupled build a row whose capture is dropped, as
-`Protocol model findings`_ states, is relocated once the evict passes owed
-at the drop have committed. ``P`` can then fall behind that rate for as long
-as they take, and the rows owed are kept. A tag entry records in its epoch
-bit the slot whose key produced its row. When the transition ends the next
-key becomes current, ``STATUS.EPOCH`` flips and ``P`` no longer applies.
+line requests that reach the slice, or as fast as relocation can move rows
+when demand is faster (see `Walks`_). The rows that fall due meanwhile are
+owed and are relocated ahead of demand. A slice without traffic therefore
+moves its pointer only over the rows it owes. In the decoupled build a row
+whose capture is dropped, as `Protocol model findings`_ states, is relocated
+once the evict passes owed at the drop have committed. ``P`` can then fall
+behind for as long as they take, and the rows owed are kept. A tag entry
+records in its epoch bit the slot whose key produced its row. When the
+transition ends the next key becomes current, ``STATUS.EPOCH`` flips and ``P``
+no longer applies.
 
 A line can sit only at the row of its bank that a lookup of its address
 would use. A residency check rebuilds the line address of a valid entry from
@@ -1053,20 +1056,21 @@ and 2,000 grants, for example, every share is within 0.4 percentage points of
 Victim selection
 ~~~~~~~~~~~~~~~~
 
-A fill chooses among its candidate locations, one row in each of the 16
-banks in the skewed build. Locations held by an operation in flight are
-excluded, invalid locations are preferred, and the choice among the rest is
-pseudo-random from a keyed generator. When the requesting partition holds at
-least ``PART_CAP / 4`` lines in the slice (integer division), the fill
-replaces one of that partition's own lines among the candidates if there is
-one, and otherwise follows the normal rule. The count that the fill sees can
-miss the lines installed by the two commits just ahead of its own. A cap
-therefore limits where a partition allocates and never stalls it. A slice
-can hold more than ``PART_CAP / 4`` lines of the partition, by up to two for
-the stale count and by one for each fill at or over the cap whose candidates
-hold none of its lines. A cap reserves nothing, so fills of other partitions
-can take the capped partition below its cap. A request whose candidates are
-all held waits and retries.
+A fill, which is the install of any allocating miss, read or write, chooses
+among its candidate locations, one row in each of the 16 banks in the skewed
+build. Locations held by an operation in flight are excluded, invalid
+locations are preferred, and the choice among the rest is pseudo-random from a
+keyed generator. When the requesting partition holds at least ``PART_CAP / 4``
+lines in the slice (integer division), the fill replaces one of that
+partition's own lines among the candidates if there is one, and otherwise
+follows the normal rule. The count that the fill sees can miss the lines
+installed by the two commits just ahead of its own. A cap therefore limits
+where a partition allocates and never stalls it. A slice can hold more than
+``PART_CAP / 4`` lines of the partition, by up to two for the stale count and
+by one for each fill at or over the cap whose candidates hold none of its
+lines. A cap reserves nothing, so fills of other partitions can take the
+capped partition below its cap. A request whose candidates are all held waits
+and retries.
 
 In the decoupled build the candidates are the 24 tag locations of the two
 rows of the request (12 ways in each skew), and the data entry is chosen
@@ -1252,7 +1256,8 @@ Operations
    * - Clean-invalidate
      - Written back and removed
      - Removed
-     - As for invalidate
+     - As for invalidate, apart from the lines of its own failed writebacks
+       (see `Writebacks and errors`_)
 
 Invalidate is meant for data that software no longer needs. It discards
 dirty data silently, and no status bit reports it.
@@ -1297,7 +1302,7 @@ line is in scope.
   at most once between the start and the completion. The slice keeps
   counting its demand accesses during the walk, and afterwards it relocates
   the rows it owes ahead of demand, as for any overdue row, so the pointer
-  rate of `Transitions`_ holds again once it has caught up. Each row takes
+  rate of `Rows`_ holds again once it has caught up. Each row takes
   one capture and one destination pass per captured line, and a capture
   starts at least 20 cycles after the pointer last stepped and takes 8 cycles
   to commit. Until the slice has caught up, relocation therefore takes at
@@ -1309,8 +1314,9 @@ line is in scope.
 * Locked lines. A resident line whose fill, move or clean is in flight is
   retried by the slice until its holder releases it, and is never skipped. A
   line that is not resident needs nothing, except that an invalidate or
-  clean-invalidate waits for a writeback of the line in flight to end,
-  because a failed writeback adds the line to the poisoned-line table.
+  clean-invalidate waits for a writeback of the line in flight to end and
+  then removes the line from the poisoned-line table, because a failed
+  writeback adds it there.
 
 Writebacks and errors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1336,7 +1342,8 @@ requests for it wait, and it is never chosen as a victim or moved.
        ``IRQ_STATUS.WB_ERR`` is not.
    * - Clean-invalidate, B with SLVERR or DECERR, or uncorrectable data
      - As for a dirty victim (see `Errors`_). The line enters the
-       poisoned-line table. ``MNT_STATUS.WB_ERROR`` is set as well.
+       poisoned-line table and stays there when the operation completes.
+       ``MNT_STATUS.WB_ERROR`` is set as well.
 
 Completion and refusal
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1580,7 +1587,10 @@ Registers
 ---------
 
 The register port is APB4 with 32-bit registers at word offsets. Every
-access completes in its first access phase. An access to an unmapped offset,
+access completes in its first access phase. A read returns the register as
+it stood in the setup phase, and a write takes effect in the cycle after its
+access phase, except that the clear of a ``LOSS`` flag takes effect one
+cycle later (see ``LOSS`` under `Fields`_). An access to an unmapped offset,
 or a write to a read-only register, completes with PSLVERR and changes
 nothing. Reserved bits read as zero and ignore writes. Every register takes
 its reset value when ``rst_n`` is asserted.
@@ -1808,9 +1818,9 @@ The full-size skewed build reads 0x204040A0.
      - ``KEY_READY``
      - The value of ``key_ready``.
 
-``STATUS`` is 0 in reset. ``KEY_READY`` rises when reset is released, so
-the register reads 0x10 until the first key is taken. ``EPOCH`` and
-``TRANSITION`` follow the rules of `Transitions`_.
+``STATUS`` is 0 in reset. ``KEY_READY`` rises with ``key_ready`` (see
+`Reset and initialization`_), so the register reads 0x10 until the first key
+is taken. ``EPOCH`` and ``TRANSITION`` follow the rules of `Transitions`_.
 
 ``RELOC_PERIOD`` holds the period in bits [15:0]. A value of 0 acts as 1.
 ``RELOC_PTR`` holds in bits [10:0] the lowest pointer ``P`` over the four
@@ -2383,7 +2393,7 @@ Every lookup checks it.
 * A full-line write of a listed line removes it from the table and is then
   handled normally.
 * A maintenance invalidate or clean-invalidate that covers a listed line
-  removes it.
+  removes it, as `Maintenance`_ gives.
 * Reset empties the table.
 
 A line already listed is not added again. When a line must be added to a
@@ -2419,8 +2429,8 @@ The block has one clock domain and one reset. A reset of the block is a
 reset of that whole domain, so the upstream masters, the memory controller
 and the entropy source are reset with it.
 
-While ``rst_n`` is low, and for the two cycles of its synchronizer after it
-rises, the block accepts no transfer on any port.
+While ``rst_n`` is low, and at the first three rising edges of ``clk`` at
+which it is high, the block accepts no transfer on any port.
 
 * Every READY output is low: ``s_axi_awready``, ``s_axi_wready``,
   ``s_axi_arready``, ``m_axi_bready``, ``m_axi_rready``, ``key_ready`` and
@@ -2441,7 +2451,8 @@ line is read only after it has been installed.
 
 After reset the block initializes.
 
-1. The APB port and ``key_ready`` come up when the synchronizer releases.
+1. ``apb_pready`` and ``key_ready`` are high from the cycle after the third
+   rising edge of ``clk`` at which ``rst_n`` is high.
 2. Every slice clears its tag arrays, one row of every bank per cycle, which
    takes ``ROWS`` cycles plus a few cycles of pipeline.
 3. The first key is taken from the key port into slot A of every slice, and
@@ -2637,19 +2648,20 @@ reported beside the make target that produced them.
      - At least 90% of 128 bytes per cycle, so at least 115.2 bytes of R
        data per cycle summed over the four ports
      - All four ports issue single-line cacheable reads (ARLEN 1, ARSIZE 5,
-       line-aligned) with 16 outstanding each and RREADY high. Addresses
-       are uniform random over resident lines. The working set is half the
-       cache (32,768 lines at full size) and is installed before the
-       window. Rekeying is off.
+       line-aligned) with 16 outstanding per port, each with an ID drawn at
+       random from 16, and RREADY high. Addresses are uniform random over
+       resident lines. The working set is half the cache (32,768 lines at
+       full size) and is installed before the window. Rekeying is off.
    * - Streaming misses
      - Each downstream R channel transfers a beat in at least 85% of cycles
      - Rekeying is off. Each port reads its own sequential stream of
        non-resident lines in INCR bursts of four lines (ARLEN 7, ARSIZE 5,
        256-byte aligned, read-allocate) with 32 outstanding. The cache is
-       filled with dirty lines beforehand, so every miss writes back a
-       dirty victim, and the window is short enough that victims stay
-       dirty. The memory model answers reads after 100 cycles and writes
-       after 100 cycles with no backpressure. The figure with a write
+       filled with dirty lines beforehand, so every miss writes back a dirty
+       victim. The figure is taken over the 3,000 cycles that start 1,500
+       cycles after the first read of the stream, which is short enough that
+       victims stay dirty. The memory model answers reads after 100 cycles and
+       writes after 100 cycles with no backpressure. The figure with a write
        latency of 140 cycles (the design review's longer B latency) is
        reported but is not a target.
    * - Relocation cost, both builds

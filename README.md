@@ -44,7 +44,8 @@ one interrupt reports errors.
   set to 1 and has no swap buffer.
 - Rekeying under live traffic. A new key from the key port starts a
   transition, and each slice moves its lines row by row to their new-key
-  rows, one row per `RELOC_PERIOD` demand accesses. The skewed build moves
+  rows, one row per `RELOC_PERIOD` demand accesses while relocation keeps up
+  (Interface specification, Rows). The skewed build moves
   them through 16 relocation trackers and a 16-line swap buffer that merges
   writes to lines in motion. The decoupled build moves only the tags, through
   24 trackers, and writes to a line in motion land in its data entry.
@@ -172,7 +173,7 @@ and no performance line injects one. The two pipeline figures come from
 | Figure | Target | Skewed | Decoupled | Make target |
 |---|---|---|---|---|
 | Unloaded read hit, AR handshake to first R beat | at most 24 cycles | 24 cycles | 24 cycles | `make perf` (`lat_rd_hit`, `lat_rd_hit_dec`) |
-| Read-hit bandwidth, four ports with 16 single-line reads outstanding, half-cache working set | at least 115.2 bytes/cycle (90% of 128) | 127.1 bytes/cycle | 127.7 bytes/cycle | `make perf` (`perf_rd_hit`, `perf_rd_hit_dec`) |
+| Read-hit bandwidth, four ports with 16 single-line reads outstanding under IDs drawn at random from 16, half-cache working set | at least 115.2 bytes/cycle (90% of 128) | 127.1 bytes/cycle | 127.7 bytes/cycle | `make perf` (`perf_rd_hit`, `perf_rd_hit_dec`) |
 | Streaming misses with dirty writebacks, least busy downstream R channel, rekeying off | at least 85% | 91.1% | 97.8% | `make perf` (`perf_stream`, `perf_stream_dec`) |
 | The same with a 140-cycle write latency (reported only) | none | 89.2% | 80.7% | `make perf` (`perf_stream_wlat140`, `perf_stream_wlat140_dec`) |
 | The same with rekeying on (reported only) | none | 77.7% | 93.8% | `make perf` (`perf_stream_rekey`, `perf_stream_rekey_dec`) |
