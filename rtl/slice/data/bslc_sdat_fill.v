@@ -93,6 +93,10 @@ module bslc_sdat_fill #(
   wire                r_refetch = m_rvalid && m_rid == BSLC_MID_REFETCH;
   wire    [      5:0] r_mshr = m_rid[5:0];
 
+  // Codes are held with EXOKAY folded into OKAY (00, 10, 11), so the OR of
+  // two held codes is the worse of them, DECERR over SLVERR over OKAY.
+  wire    [      1:0] r_code = {m_rresp[1], m_rresp[1] & m_rresp[0]};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_q     <= {MSHRS{1'b0}};
@@ -127,8 +131,8 @@ module bslc_sdat_fill #(
             inflight_q[i] <= 1'b0;
         end
         if (r_fill && r_mshr == i[5:0]) begin
-          if (!m_rlast) resp_q[i] <= m_rresp[1] ? m_rresp : BSLC_RESP_OKAY;
-          else if (m_rresp[1]) resp_q[i] <= m_rresp;
+          if (!m_rlast) resp_q[i] <= r_code;
+          else resp_q[i] <= resp_q[i] | r_code;
         end
       end
     end
@@ -355,8 +359,8 @@ module bslc_sdat_fill #(
     end else begin
       rf_line_valid_q <= r_refetch && m_rlast;
       if (r_refetch) begin
-        if (!m_rlast) rf_resp_q <= m_rresp[1] ? m_rresp : BSLC_RESP_OKAY;
-        else if (m_rresp[1]) rf_resp_q <= m_rresp;
+        if (!m_rlast) rf_resp_q <= r_code;
+        else rf_resp_q <= rf_resp_q | r_code;
       end
     end
   end
