@@ -1,5 +1,6 @@
 module bslc_sdat_chk #(
     parameter int WBTS      = 64,
+    parameter int MSHRS     = 64,
     parameter int LOC_W     = 14,
     parameter int DQ_DEPTH  = 32,
     parameter int RSP_DEPTH = 4,
@@ -24,8 +25,15 @@ module bslc_sdat_chk #(
     input logic [        7:0] sl_m_arid,
     input logic [       39:0] sl_m_araddr,
     input logic [        7:0] sl_m_arlen,
+    input logic               sl_m_rvalid,
     input logic               sl_m_rready,
+    input logic [        7:0] sl_m_rid,
+    input logic [        1:0] sl_m_rresp,
+    input logic               sl_m_rlast,
     input logic               sl_m_bready,
+    // fill and refetch codes
+    input logic [        1:0] fill_codes  [MSHRS],
+    input logic [        1:0] refetch_code,
     // responses
     input logic               sl_rsp_valid,
     input logic               sl_rsp_ready,
@@ -170,6 +178,62 @@ module bslc_sdat_chk #(
   else begin
     failures++;
     $error("%m: read response changed under backpressure");
+  end
+
+  // FILL CODES
+  // The code held for a fill or a refetch after its last beat must be at
+  // least as bad as the one held before that beat and as the beat's own
+  // code. EXOKAY ranks with OKAY.
+  function automatic logic [1:0] code_rank(logic [1:0] code);
+    return code[1] ? (code[0] ? 2'd2 : 2'd1) : 2'd0;
+  endfunction
+
+  function automatic logic [1:0] worse_rank(logic [1:0] held, logic [1:0] beat);
+    return code_rank(held) > code_rank(beat) ? code_rank(held) : code_rank(beat);
+  endfunction
+
+  logic       fill_last;
+  logic       refetch_last;
+  logic       fill_last_q;
+  logic       refetch_last_q;
+  logic [5:0] fill_mshr_q;
+  logic [1:0] fill_floor_q;
+  logic [1:0] refetch_floor_q;
+
+  assign fill_last    = sl_m_rvalid && sl_m_rready && sl_m_rlast && int'(sl_m_rid) < MSHRS;
+  assign refetch_last = sl_m_rvalid && sl_m_rready && sl_m_rlast && sl_m_rid == 8'h40;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_last_q     <= 1'b0;
+      refetch_last_q  <= 1'b0;
+      fill_mshr_q     <= 6'd0;
+      fill_floor_q    <= 2'd0;
+      refetch_floor_q <= 2'd0;
+    end else begin
+      fill_last_q     <= fill_last;
+      refetch_last_q  <= refetch_last;
+      fill_mshr_q     <= sl_m_rid[5:0];
+      fill_floor_q    <= worse_rank(fill_codes[sl_m_rid[5:0]], sl_m_rresp);
+      refetch_floor_q <= worse_rank(refetch_code, sl_m_rresp);
+    end
+  end
+
+  a_fill_code_kept :
+  assert property (@(posedge clk) disable iff (chk_active !== 1'b1)
+      fill_last_q |-> code_rank(fill_codes[fill_mshr_q]) >= fill_floor_q)
+  else begin
+    failures++;
+    $error("%m: fill of MSHR %0d holds code %0d, better than one of its beats",
+           $sampled(fill_mshr_q), $sampled(fill_codes[fill_mshr_q]));
+  end
+
+  a_refetch_code_kept :
+  assert property (@(posedge clk) disable iff (chk_active !== 1'b1)
+      refetch_last_q |-> code_rank(refetch_code) >= refetch_floor_q)
+  else begin
+    failures++;
+    $error("%m: refetch holds code %0d, better than one of its beats", $sampled(refetch_code));
   end
 
   // ONE TRACKER PER LINE
@@ -383,6 +447,7 @@ endmodule
 
 bind bslc_sdat bslc_sdat_chk #(
     .WBTS     (WBTS),
+    .MSHRS    (MSHRS),
     .LOC_W    (LOC_W),
     .DQ_DEPTH (BSLC_DOP_DEPTH),
     .RSP_DEPTH(BSLC_RSP_DEPTH),
@@ -406,8 +471,14 @@ bind bslc_sdat bslc_sdat_chk #(
     .sl_m_arid(sl_m_arid),
     .sl_m_araddr(sl_m_araddr),
     .sl_m_arlen(sl_m_arlen),
+    .sl_m_rvalid(sl_m_rvalid),
     .sl_m_rready(sl_m_rready),
+    .sl_m_rid(sl_m_rid),
+    .sl_m_rresp(sl_m_rresp),
+    .sl_m_rlast(sl_m_rlast),
     .sl_m_bready(sl_m_bready),
+    .fill_codes(u_fill.resp_q),
+    .refetch_code(u_fill.rf_resp_q),
     .sl_rsp_valid(sl_rsp_valid),
     .sl_rsp_ready(sl_rsp_ready),
     .sl_rsp_meta(sl_rsp_meta),

@@ -994,6 +994,93 @@ module tb_sdat;
     drain();
   endtask
 
+  // FILL BEAT CODES
+  // A line whose two fill beats carry different codes takes the worse one,
+  // DECERR over SLVERR over OKAY.
+  function automatic bit [1:0] worse_code(bit [1:0] a, bit [1:0] b);
+    if (a == DECERR || b == DECERR) return DECERR;
+    if (a == SLVERR || b == SLVERR) return SLVERR;
+    return OKAY;
+  endfunction
+
+  // A read miss, allocating or not, whose fill beats carry the given codes
+  task automatic op_read_codes(int l, bit alloc, bit [1:0] code0, bit [1:0] code1);
+    bit [1:0] code = worse_code(code0, code1);
+    int loc = 0, id, m;
+    while (line_locked(l)) cycle();
+    wait_res(alloc ? 2 : 0, 0, alloc ? 1 : 0, 1);
+    if (alloc) begin
+      loc = pick_loc();
+      while (loc < 0) begin
+        cycle();
+        loc = pick_loc();
+      end
+      if (loc_valid[loc]) drive_victim(loc, 0);
+    end
+    m = free_mshr();
+    id = take_id(1, golden[l], code, code == OKAY);
+    u_mem.beat_codes[la_of(line_tag[l])] = {code1, code0};
+    drive_fetch(m, l, loc, alloc, 1, id, 0, 0);
+    m_exp[m] = code;
+    if (alloc) begin
+      loc_valid[loc] = 1;
+      loc_line[loc]  = l;
+      loc_dirty[loc] = 0;
+      where[l]       = loc;
+      gpoison[l]     = 0;
+    end
+    cycle();
+  endtask
+
+  // Every pair of beat codes on an allocating fill, a non-allocating fill
+  // and the refetch of a clean line with a double error. A failed refetch
+  // leaves the line resident and clean, so its next read refetches it.
+  task automatic test_fill_codes();
+    bit [1:0] codes[3] = '{OKAY, SLVERR, DECERR};
+    int refetch_before = u_mem.refetch_count;
+    int refetch_err_before = n_refetch_err;
+    int expected_err = 0;
+    for (int a = 0; a < 3; a++)
+      for (int b = 0; b < 3; b++) begin
+        int k = 3 * a + b;
+        force_loc = 100 + k;
+        op_read_codes(k, 1, codes[a], codes[b]);
+        force_loc = -1;
+        op_read_codes(10 + k, 0, codes[a], codes[b]);
+        drain();
+        op_read(k, 1, 0);
+        drain();
+      end
+
+    for (int a = 0; a < 3; a++)
+      for (int b = 0; b < 3; b++) begin
+        int k = 3 * a + b;
+        int l = 20 + k;
+        int loc = 200 + k;
+        bit [1:0] code = worse_code(codes[a], codes[b]);
+        int id;
+        make_resident(l, loc, 0);
+        flip_double(loc, (a + b) % 8);
+        u_mem.beat_codes[la_of(line_tag[l])] = {codes[b], codes[a]};
+        id = take_id(1, golden[l], code, code == OKAY);
+        drive_dop(RD_HIT, loc, 0, id, 0, line_tag[l], 0, OKAY);
+        cycle();
+        drain();
+        if (code != OKAY) expected_err++;
+        op_read(l, 1, 0);
+        drain();
+      end
+    if (u_mem.refetch_count - refetch_before != 9 + expected_err)
+      fail($sformatf(
+           "%0d refetches, expected %0d", u_mem.refetch_count - refetch_before, 9 + expected_err));
+    if (n_refetch_err - refetch_err_before != expected_err)
+      fail($sformatf(
+           "%0d refetch errors reported, expected %0d",
+           n_refetch_err - refetch_err_before,
+           expected_err
+           ));
+  endtask
+
   // A double error in a clean line with a read, a full write and a partial write queued
   task automatic test_clean_double();
     int slot_f, slot_p, id;
@@ -1737,6 +1824,7 @@ module tb_sdat;
     for (int i = 0; i < 512; i++) id_busy[i] = 0;
     exp_poison.delete();
     u_mem.fail_rd.delete();
+    u_mem.beat_codes.delete();
     u_mem.fail_wr.delete();
     release_m = -1;
     dop_credits = DOP_DEPTH;
@@ -1904,6 +1992,7 @@ module tb_sdat;
         random_traffic(ops, 5, 5, 5, 2);
       end
       "sdat_fill_error": test_fill_error();
+      "sdat_fill_codes": test_fill_codes();
       "sdat_error_answers": test_error_answers();
       "sdat_errout_busy": test_errout_busy();
 `endif

@@ -49,6 +49,7 @@ module tb_sdat_mem #(
   bit [511:0] image[bit [33:0]];
   int fail_rd[bit [33:0]];
   bit [1:0] fail_rd_code = 2'b10;  // response of an injected read failure
+  bit [3:0] beat_codes[bit [33:0]];  // one-shot codes of the next read, beat 1 above beat 0
   int fail_wr[bit [33:0]];
 
   // STATISTICS
@@ -79,6 +80,7 @@ module tb_sdat_mem #(
     longint    due;
     int        beat;
     bit [1:0]  resp;
+    bit [1:0]  resp1;
   } rd_t;
 
   typedef struct {
@@ -141,6 +143,12 @@ module tb_sdat_mem #(
       r.due  = cycles + lat();
       r.beat = 0;
       r.resp = pick_rd_resp(r.la);
+      if (beat_codes.exists(r.la)) begin
+        {r.resp1, r.resp} = beat_codes[r.la];
+        beat_codes.delete(r.la);
+      end else begin
+        r.resp1 = r.resp;
+      end
       rd_q.push_back(r);
       ar_count++;
       if (arid == 8'h40) refetch_count++;
@@ -170,7 +178,7 @@ module tb_sdat_mem #(
         if (rready !== 1'b1) $error("mem: RREADY low outside reset");
         rvalid = 1;
         rid = rd_q[n].id;
-        rresp = rd_q[n].resp;
+        rresp = rd_q[n].beat == 0 ? rd_q[n].resp : rd_q[n].resp1;
         rdata = rd_q[n].beat == 0 ? line[255:0] : line[511:256];
         rlast = rd_q[n].beat == 1;
         r_busy_cycles++;
