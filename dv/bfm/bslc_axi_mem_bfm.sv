@@ -54,6 +54,7 @@ module bslc_axi_mem_bfm #(
     longint unsigned t_ready;
     longint unsigned t_accept;   // AR handshake, or last W beat of a write
     bit [1:0] resp;
+    bit [1:0] beat_resp[$];      // RRESP of each beat of a read
     bit [255:0] data[$];
     bit [31:0] strb[$];
     int seq;                     // write number, from 1
@@ -268,6 +269,43 @@ module bslc_axi_mem_bfm #(
     return cand[$urandom_range(cand.size() - 1)];
   endfunction
 
+  // A line with codes in dn_rd_beat_err gives its beats of this read those
+  // codes, and the entry is used up. The beats of every other line carry the
+  // worst code drawn over those lines, as before.
+  function automatic void read_codes(ref burst_t r);
+    bit [1:0] given [la_t][$];
+    bit [1:0] drawn;
+    la_t la;
+    la_t prev;
+    addr_t a;
+    drawn = OKAY;
+    for (int k = 0; k <= int'(r.len); k++) begin
+      a = beat_addr(r.addr, r.size, r.len, r.burst, k);
+      la = a[39:6];
+      if (k == 0 || la != prev) begin
+        if (dn_rd_beat_err.exists(la)) begin
+          given[la] = dn_rd_beat_err[la];
+          dn_rd_beat_err.delete(la);
+          if (given[la].size() > 0) dn_err_given++;
+        end else if (!given.exists(la)) begin
+          bit [1:0] e;
+          e = dn_pick_err(0, la);
+          if (e > drawn) drawn = e;
+        end
+      end
+      prev = la;
+    end
+    r.resp = drawn;
+    r.beat_resp.delete();
+    for (int k = 0; k <= int'(r.len); k++) begin
+      a = beat_addr(r.addr, r.size, r.len, r.burst, k);
+      la = a[39:6];
+      if (!given.exists(la)) r.beat_resp.push_back(drawn);
+      else if (given[la].size() > 0) r.beat_resp.push_back(given[la].pop_front());
+      else r.beat_resp.push_back(OKAY);
+    end
+  endfunction
+
   function automatic int interleave_pct();
     if (r_interleave_pct >= 0) return r_interleave_pct;
     return dn_jitter > 0 ? 50 : 0;
@@ -332,13 +370,9 @@ module bslc_axi_mem_bfm #(
           open_writes(araddr[39:6], r.after);
           if (r.after.size() > 0) dn_reordered[PORT]++;
         end
+        read_codes(r);
         for (int k = 0; k <= int'(arlen); k++) begin
           a = beat_addr(araddr, arsize, arlen, arburst, k);
-          if (k == 0 || a[39:6] != beat_addr(araddr, arsize, arlen, arburst, k - 1) >> 6) begin
-            bit [1:0] e;
-            e = dn_pick_err(0, a[39:6]);
-            if (e > r.resp) r.resp = e;
-          end
           line = mem_line(a[39:6]);
           r.data.push_back(a[5] ? line[511:256] : line[255:0]);
         end
@@ -365,8 +399,9 @@ module bslc_axi_mem_bfm #(
           r_cur = next;
           r = r_act[r_cur];
           rid    <= r.id;
-          rdata  <= r.resp == OKAY ? r.data[r_act_beat[r_cur]] : {8{32'hDEAD_BEEF}};
-          rresp  <= r.resp;
+          rdata  <= r.beat_resp[r_act_beat[r_cur]] == OKAY ? r.data[r_act_beat[r_cur]] :
+                                                              {8{32'hDEAD_BEEF}};
+          rresp  <= r.beat_resp[r_act_beat[r_cur]];
           rlast  <= (r_act_beat[r_cur] == int'(r.len));
           rvalid <= 1'b1;
         end else begin
