@@ -1742,6 +1742,7 @@ endtask
 `include "bslc_tests_mntx.svh"
 `include "bslc_tests_dec2.svh"
 `include "bslc_tests_wbt.svh"
+`include "bslc_tests_fillcode.svh"
 
 // GROUP SELECTION
 // A model built with BSLC_TB_GROUP_<NAME> dispatches that group alone, so that
@@ -1799,6 +1800,10 @@ endtask
 `define BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_WBT
 `endif
+`ifdef BSLC_TB_GROUP_FILLCODE
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_FILLCODE
+`endif
 
 `ifndef BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_CORE
@@ -1814,6 +1819,7 @@ endtask
 `define BSLC_TB_RUN_MNTX
 `define BSLC_TB_RUN_DEC2
 `define BSLC_TB_RUN_WBT
+`define BSLC_TB_RUN_FILLCODE
 `endif
 
 // CORE GROUP
@@ -1892,6 +1898,9 @@ task automatic run_test(string name);
 `endif
 `ifdef BSLC_TB_RUN_WBT
   if (!found) run_test_wbt(name, found);
+`endif
+`ifdef BSLC_TB_RUN_FILLCODE
+  if (!found) run_test_fillcode(name, found);
 `endif
   if (!found) begin
     fail($sformatf("unknown test %s", name));
