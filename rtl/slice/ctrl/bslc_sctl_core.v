@@ -553,6 +553,8 @@ module bslc_sctl_core #(
   // POISONED LINES
   wire [     7:0] poison_valid;
   wire [8*32-1:0] poison_tags;
+  wire [     7:0] poison_added;
+  wire [     7:0] poison_hit;
   wire            mnt_poison_sweep;
   wire [     7:0] mnt_poison_sweep_vec;
 
@@ -570,7 +572,9 @@ module bslc_sctl_core #(
                          (mnt_poison_sweep ? mnt_poison_sweep_vec : 8'd0)),
       .poison_overflow(sctl_ev_poison_ovf),
       .poison_valid(poison_valid),
-      .poison_tags(poison_tags)
+      .poison_tags(poison_tags),
+      .poison_added(poison_added),
+      .poison_hit(poison_hit)
   );
 
   // The draw follows the current key, so it takes the new key at the flip.
@@ -644,6 +648,8 @@ module bslc_sctl_core #(
       .mnt_row_busy    (mnt_row_busy),
       .poison_valid    (poison_valid),
       .poison_tag      (poison_tags),
+      .poison_added    (poison_added),
+      .poison_hit      (poison_hit),
       .poison_sweep    (mnt_poison_sweep),
       .poison_sweep_vec(mnt_poison_sweep_vec),
       .sl_mnt_done     (sl_mnt_done)

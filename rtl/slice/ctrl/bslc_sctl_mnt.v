@@ -65,6 +65,8 @@ module bslc_sctl_mnt #(
     // poisoned-line table
     input  [    7:0] poison_valid,
     input  [8*32-1:0] poison_tag,
+    input  [    7:0] poison_added,
+    input  [    7:0] poison_hit,
     output           poison_sweep,
     output [    7:0] poison_sweep_vec,
 
@@ -457,14 +459,43 @@ module bslc_sctl_mnt #(
   assign mnt_loc_lock_s7 = lock_loc_q;
   assign mnt_row_busy    = lock_row_busy_q;
 
+  // OWN FAILED WRITEBACKS
+  // A table add in the cycle that a non-clean writeback of maintenance leaves
+  // its tracker comes from that writeback, since the data side adds at most
+  // one line a cycle. Every such writeback belongs to the running operation,
+  // which drains them all before it completes.
+  wire       mnt_wb_own = (wb_done && !wb_keep) || wb_drop;
+  reg  [7:0] mnt_own_q;  // entry listed by a failed writeback of this operation
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mnt_own_q <= 8'd0;
+    end else begin
+      for (i = 0; i < 8; i = i + 1) begin
+        if (poison_added[i]) begin
+          mnt_own_q[i] <= mnt_wb_own;
+        end else if (mnt_wb_own && poison_hit[i]) begin
+          mnt_own_q[i] <= 1'b1;
+        end else if (mnt_state_q == ST_SETUP) begin
+          mnt_own_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // POISONED-LINE SWEEP
   // An array walk that invalidates also removes the table's lines in its
   // scope. A partition scope keeps them, since a lost line has no owner.
-  reg [7:0] mnt_sweep_vec;
+  // Lines that the operation's own writebacks lost stay listed, including
+  // one that fails in the sweep cycle itself.
+  reg [ 7:0] mnt_sweep_vec;
+  reg [33:0] mnt_sweep_line;
   always @* begin
     for (i = 0; i < 8; i = i + 1) begin
-      mnt_sweep_vec[i] = poison_valid[i] && ((mnt_scope_q == SCTL_MNT_ALL) ||
-          ((line_of(poison_tag[32*i+:32]) >= mnt_lo_q) && (line_of(poison_tag[32*i+:32]) <= mnt_hi_q)));
+      mnt_sweep_line = line_of(poison_tag[32*i+:32]);
+      mnt_sweep_vec[i] = poison_valid[i] && !mnt_own_q[i] && !(mnt_wb_own && poison_hit[i]) &&
+          ((mnt_scope_q == SCTL_MNT_ALL) ||
+           ((mnt_sweep_line >= mnt_lo_q) && (mnt_sweep_line <= mnt_hi_q)));
     end
   end
 

@@ -18,7 +18,9 @@ module bslc_sctl_poison #(
 
     // table view for the maintenance sweep
     output [   LINES-1:0] poison_valid,
-    output [LINES*32-1:0] poison_tags
+    output [LINES*32-1:0] poison_tags,
+    output [   LINES-1:0] poison_added,  // entry written by this cycle's add
+    output [   LINES-1:0] poison_hit     // entry that already lists this cycle's add
 );
 
   reg     [LINES-1:0] poison_valid_q;
@@ -74,6 +76,8 @@ module bslc_sctl_poison #(
   assign poison_match_s7 = poison_match_q & poison_valid_q;
   assign poison_overflow = poison_overflow_q;
   assign poison_valid    = poison_valid_q;
+  assign poison_added    = {LINES{poison_insert}} & poison_slot;
+  assign poison_hit      = {LINES{sdat_poison_add}} & poison_present;
 
   genvar g;
   generate
