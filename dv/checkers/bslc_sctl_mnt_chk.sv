@@ -1,4 +1,4 @@
-// Checker of the slice maintenance engine: queue room, lock reservations, the relocation pause and completion.
+// Checker of the slice maintenance engine: queue room, lock reservations, the relocation pause, the poisoned-line sweep and completion.
 module bslc_sctl_mnt_chk #(
     parameter int QUEUE = 16,
     parameter int LOCKS = 8
@@ -20,15 +20,24 @@ module bslc_sctl_mnt_chk #(
     input int         wb_count,
     input logic       wb_done,
     input logic       wb_drop,
+    input logic       wb_keep,
+    input logic [1:0] scope,
+    input logic [7:0] poison_valid,
+    input logic [7:0] poison_added,
+    input logic [7:0] poison_hit,
+    input logic       poison_sweep,
+    input logic [7:0] poison_sweep_vec,
     input logic       reloc_pause,
     input logic       reloc_paused,
     input logic       done
 );
 
   localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_SETUP = 3'd1;
   localparam logic [2:0] ST_ADDR = 3'd2;
   localparam logic [2:0] ST_ROWS = 3'd4;
   localparam logic [2:0] ST_DRAIN = 3'd6;
+  localparam logic [1:0] SCOPE_ALL = 2'd2;
 
   a_take_needs_req :
   assert property (@(posedge clk) disable iff (!rst_n) mnt_take |-> mnt_req)
@@ -72,6 +81,41 @@ module bslc_sctl_mnt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (state == ST_ROWS) |-> (reloc_pause && reloc_paused))
   else $error("%m: relocation runs during an array walk");
 
+  // OWN FAILED WRITEBACKS
+  // A table add in the cycle that a non-clean writeback of maintenance leaves
+  // its tracker is that writeback's line. The entries it wrote or found since
+  // the operation started are its own.
+  logic       own_add;
+  logic [7:0] own_now;
+  logic [7:0] own_q;
+  assign own_add = (wb_done && !wb_keep) || wb_drop;
+  assign own_now = own_add ? (poison_added | poison_hit) : 8'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_q <= 8'd0;
+    else if (state == ST_SETUP) own_q <= own_now;
+    else own_q <= (own_q & ~poison_added) | own_now;
+  end
+
+  a_own_add_running :
+  assert property (@(posedge clk) disable iff (!rst_n) (own_now != 8'd0) |-> (state != ST_IDLE))
+  else $error("%m: a maintenance writeback listed a line with no operation running");
+
+  // The sweep keeps every line that the operation's own writebacks listed,
+  // also one listed in the sweep cycle, and removes every other listed line
+  // of a whole-cache scope.
+  a_sweep_keeps_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      poison_sweep |-> ((poison_sweep_vec & (own_q | own_now)) == 8'd0))
+  else $error("%m: the sweep removed entries %b listed by the operation's own writebacks",
+              $sampled(poison_sweep_vec & (own_q | own_now)));
+
+  a_sweep_removes_older :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (poison_sweep && scope == SCOPE_ALL) |-> (poison_sweep_vec == (poison_valid & ~(own_q | own_now))))
+  else $error("%m: the whole-cache sweep named %b with %b valid and %b own",
+              $sampled(poison_sweep_vec), $sampled(poison_valid), $sampled(own_q | own_now));
+
   a_done_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(done) |-> ($past(state) == ST_DRAIN && $past(wb_count) == 0 && $past(inflight) == 0))
@@ -89,26 +133,33 @@ bind bslc_sctl_mnt bslc_sctl_mnt_chk #(
     .QUEUE(SCTL_MNT_QUEUE),
     .LOCKS(SCTL_MNT_LOCKS)
 ) u_mnt_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .state          (mnt_state_q),
-    .mnt_req        (mnt_req),
-    .mnt_take       (mnt_take),
-    .res_valid      (res_valid),
-    .res_lock       (res_lock),
-    .lock_free_found(lock_free_found),
-    .lock_count     (int'(lock_count)),
-    .clean_inflight (int'(mnt_clean_inflight_q)),
-    .inflight       (int'(mnt_inflight_q)),
-    .queue_count    (int'(mnt_queue_count)),
-    .queue_push     (mnt_line_again),
-    .queue_full     (mnt_queue_full),
-    .wb_count       (int'(mnt_wb_count_q)),
-    .wb_done        (wb_done),
-    .wb_drop        (wb_drop),
-    .reloc_pause    (mnt_reloc_pause),
-    .reloc_paused   (reloc_paused),
-    .done           (mnt_done_q)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .state           (mnt_state_q),
+    .mnt_req         (mnt_req),
+    .mnt_take        (mnt_take),
+    .res_valid       (res_valid),
+    .res_lock        (res_lock),
+    .lock_free_found (lock_free_found),
+    .lock_count      (int'(lock_count)),
+    .clean_inflight  (int'(mnt_clean_inflight_q)),
+    .inflight        (int'(mnt_inflight_q)),
+    .queue_count     (int'(mnt_queue_count)),
+    .queue_push      (mnt_line_again),
+    .queue_full      (mnt_queue_full),
+    .wb_count        (int'(mnt_wb_count_q)),
+    .wb_done         (wb_done),
+    .wb_drop         (wb_drop),
+    .wb_keep         (wb_keep),
+    .scope           (mnt_scope_q),
+    .poison_valid    (poison_valid),
+    .poison_added    (poison_added),
+    .poison_hit      (poison_hit),
+    .poison_sweep    (poison_sweep),
+    .poison_sweep_vec(poison_sweep_vec),
+    .reloc_pause     (mnt_reloc_pause),
+    .reloc_paused    (reloc_paused),
+    .done            (mnt_done_q)
 );
 
 `default_nettype wire
