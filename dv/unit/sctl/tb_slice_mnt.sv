@@ -334,6 +334,7 @@ module tb_slice_mnt;
   int rd_lat_min = 10;
   int rd_lat_max = 60;
   bit failed_wb[logic [33:0]];
+  bit fail_line[logic [33:0]];  // lines whose writes always fail
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -360,7 +361,7 @@ module tb_slice_mnt;
         else if (w_beat == 1) begin
           automatic rd_t w = aw_q.pop_front();
           automatic logic [511:0] line = mem_read(w.la);
-          if ($urandom_range(99) < b_err_pct) begin
+          if ($urandom_range(99) < b_err_pct || fail_line.exists(w.la)) begin
             w.resp = 2'd2;
             failed_wb[w.la] = 1'b1;
           end else begin
@@ -937,6 +938,70 @@ module tb_slice_mnt;
       if (!saw_rows) fail("the range of 2,001 groups did not walk the array");
       if (dut.u_sctl.u_core.u_poison.poison_valid_q != 0) fail("the array walk left poisoned lines");
       $display("poisoned lines: %0d lost, %0d listed and removed", lost.size(), listed);
+    end
+
+    // OWN FAILED WRITEBACKS OF AN ARRAY WALK
+    // Two dirty lines are listed first by failed clean-invalidates of their
+    // own groups. A clean-invalidate walked over the array then fails the
+    // writebacks of five dirty lines of the first rows, whose B comes back
+    // long before the walk ends. The table must hold exactly those five
+    // afterwards, for the whole cache and for a range of 2,001 groups, and
+    // the invalidate that follows removes them.
+    for (int pass = 0; pass < 2; pass++) begin
+      logic [31:0] own[$];
+      logic [31:0] older[$];
+      bit listed[logic [31:0]];
+      own.delete();
+      older.delete();
+      listed.delete();
+      traffic(3000);
+      quiesce();
+      take_snapshot();
+      for (int r = 0; r < ROWS; r++) begin
+        for (int b = 0; b < 16; b++) begin
+          if (snap[b][r].valid && snap[b][r].dirty) begin
+            if (own.size() < 5) own.push_back(snap[b][r].tag);
+            else if (older.size() < 2) older.push_back(snap[b][r].tag);
+          end
+        end
+      end
+      if (own.size() < 5 || older.size() < 2)
+        fail($sformatf("only %0d dirty lines for the own-writeback case", own.size() + older.size()));
+      foreach (older[i]) begin
+        fail_line[la_of(older[i])] = 1'b1;
+        run_mnt(OP_CLEAN_INV, SC_RANGE, 4'd0, {older[i], 2'd0}, {older[i], 2'd3});
+      end
+      fail_line.delete();
+      if ($countones(dut.u_sctl.u_core.u_poison.poison_valid_q) != older.size())
+        fail($sformatf("pass %0d: %0d older lines listed", pass, $countones(dut.u_sctl.u_core.u_poison.poison_valid_q)));
+      foreach (own[i]) fail_line[la_of(own[i])] = 1'b1;
+      wb_err_pulses = 0;
+      if (pass == 0) run_mnt(OP_CLEAN_INV, SC_ALL, 4'd0, '0, '0);
+      else run_mnt(OP_CLEAN_INV, SC_RANGE, 4'd0, group_lo(0), group_hi(2000));
+      fail_line.delete();
+      failed_wb.delete();
+      if (!saw_rows) fail($sformatf("pass %0d: the clean-invalidate did not walk the array", pass));
+      if (wb_err_pulses != own.size())
+        fail($sformatf("pass %0d: %0d failed writebacks reported", pass, wb_err_pulses));
+      if (sl_loss) fail($sformatf("pass %0d: lost-data flag set", pass));
+      for (int i = 0; i < 8; i++)
+        if (dut.u_sctl.u_core.u_poison.poison_valid_q[i])
+          listed[dut.u_sctl.u_core.u_poison.poison_tag_q[i]] = 1'b1;
+      foreach (own[i])
+        if (!listed.exists(own[i]))
+          fail($sformatf("pass %0d: line %h of a failed writeback is not listed", pass, own[i]));
+      foreach (older[i])
+        if (listed.exists(older[i]))
+          fail($sformatf("pass %0d: line %h listed before the walk is still listed", pass, older[i]));
+      if (listed.size() != own.size())
+        fail($sformatf("pass %0d: %0d lines listed for %0d failed writebacks", pass, listed.size(), own.size()));
+      foreach (own[i]) ref_line[own[i]] = mem_read(la_of(own[i]));
+      foreach (older[i]) ref_line[older[i]] = mem_read(la_of(older[i]));
+      take_snapshot();
+      run_mnt(OP_INVAL, SC_ALL, 4'd0, '0, '0);
+      check_quiet($sformatf("invalidate after own failed writebacks, pass %0d", pass));
+      if (dut.u_sctl.u_core.u_poison.poison_valid_q != 0)
+        fail($sformatf("pass %0d: the next invalidate left poisoned lines", pass));
     end
 
     // FINAL FLUSH
