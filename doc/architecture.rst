@@ -1163,7 +1163,11 @@ passes is in ``bslc_sctl_decide_mnt``, beside the demand decision.
 * Poisoned lines. The address walk clears a matching table entry at the S8
   commit of each line. An array walk that invalidates by range or for the
   whole cache clears the entries in its scope in one cycle after its last
-  row.
+  row, except the entries that its own failed writebacks added. The engine
+  marks such an entry when the add comes in the cycle that a maintenance
+  writeback other than a clean leaves its tracker, since the data side adds
+  at most one line a cycle, and clears the marks when the next operation
+  starts.
 * Share. An issue counter gives maintenance the S0 slot after 15 cycles of
   waiting, ahead of replays, relocation and demand, and holds those back while
   the step waits for its credits. Otherwise maintenance takes only slots
