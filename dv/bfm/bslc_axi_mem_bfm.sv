@@ -122,6 +122,11 @@ module bslc_axi_mem_bfm #(
     return dn_rd_lat_line[la][0];
   endfunction
 
+  function automatic int wr_latency(la_t la);
+    if (dn_b_lat.exists(la)) return dn_b_lat[la];
+    return dn_wr_lat[PORT];
+  endfunction
+
   function automatic bit held(bit reads, addr_t a);
     return reads ? dn_rd_hold.exists(a[39:6]) : dn_b_hold.exists(a[39:6]);
   endfunction
@@ -454,7 +459,7 @@ module bslc_axi_mem_bfm #(
           if (wlast || aw_pend[0].data.size() > int'(aw_pend[0].len)) begin
             w = aw_pend.pop_front();
             w.t_accept = cycle;
-            w.t_ready = cycle + dn_wr_lat[PORT] + jitter();
+            w.t_ready = cycle + wr_latency(w.addr[39:6]) + jitter();
             w.resp = OKAY;
             hold = 0;
             for (int k = 0; k <= int'(w.len); k++) begin

@@ -868,6 +868,7 @@ package bslc_tb_pkg;
   int dn_wr_err_count [la_t];
   bit [1:0] dn_rd_beat_err [la_t][$];  // per-beat codes of the next read of the line
   int dn_b_delay [la_t];         // extra cycles before the B of a write of the line
+  int dn_b_lat [la_t];           // cycles from WLAST to the B of a write of the line, for dn_wr_lat
   int dn_rd_lat_line [la_t][$];  // latency of the next reads of a line, the last one kept
   bit dn_rd_hold [la_t];         // no read of the line starts its R beats while set
   bit dn_b_hold [la_t];          // no B of a write of the line is sent while set
