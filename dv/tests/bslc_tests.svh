@@ -1743,6 +1743,7 @@ endtask
 `include "bslc_tests_dec2.svh"
 `include "bslc_tests_wbt.svh"
 `include "bslc_tests_fillcode.svh"
+`include "bslc_tests_mntpoison.svh"
 
 // GROUP SELECTION
 // A model built with BSLC_TB_GROUP_<NAME> dispatches that group alone, so that
@@ -1804,6 +1805,10 @@ endtask
 `define BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_FILLCODE
 `endif
+`ifdef BSLC_TB_GROUP_MNTPOISON
+`define BSLC_TB_ONE_GROUP
+`define BSLC_TB_RUN_MNTPOISON
+`endif
 
 `ifndef BSLC_TB_ONE_GROUP
 `define BSLC_TB_RUN_CORE
@@ -1820,6 +1825,7 @@ endtask
 `define BSLC_TB_RUN_DEC2
 `define BSLC_TB_RUN_WBT
 `define BSLC_TB_RUN_FILLCODE
+`define BSLC_TB_RUN_MNTPOISON
 `endif
 
 // CORE GROUP
@@ -1901,6 +1907,9 @@ task automatic run_test(string name);
 `endif
 `ifdef BSLC_TB_RUN_FILLCODE
   if (!found) run_test_fillcode(name, found);
+`endif
+`ifdef BSLC_TB_RUN_MNTPOISON
+  if (!found) run_test_mntpoison(name, found);
 `endif
   if (!found) begin
     fail($sformatf("unknown test %s", name));
