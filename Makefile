@@ -161,6 +161,10 @@ PNR_DIR    = $(BUILD_DIR)/pnr
 PNR_RESULT = asap7/bslc_slice_128k/base
 PNR_CORES ?= 4
 
+# The slice's reset comes from the top's synchronizer and is timed, so the
+# slice has constraints of its own.
+SLICE_SDC  = syn/constraints/bslc_slice.sdc
+
 synth: tools-check
 	mkdir -p $(SYNTH_DIR)
 	$(SYNTH_CMD) $(TOP) $(SYNTH_DIR)/$(TOP) BUILD=$(BUILD_PARAM_skewed) \
@@ -176,7 +180,7 @@ synth-decoupled: tools-check
 
 synth-slice: tools-check
 	mkdir -p $(SYNTH_DIR)
-	EQUIV_DIR=$(SYNTH_DIR)/slice_128k/equiv KEEP_UNITS='$(EQUIV_UNITS_skewed)' \
+	SDC_FILE=$(SLICE_SDC) EQUIV_DIR=$(SYNTH_DIR)/slice_128k/equiv KEEP_UNITS='$(EQUIV_UNITS_skewed)' \
 	  $(SYNTH_CMD) bslc_slice $(SYNTH_DIR)/slice_128k \
 	  BUILD=$(BUILD_PARAM_skewed) ROWS=128 \
 	  > $(SYNTH_DIR)/slice_128k.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/slice_128k.log; exit 1; }
@@ -184,14 +188,15 @@ synth-slice: tools-check
 
 synth-slice-decoupled: tools-check
 	mkdir -p $(SYNTH_DIR)
-	FILE_LIST=rtl/bslc_decoupled.f EQUIV_DIR=$(SYNTH_DIR)/slice_128k_decoupled/equiv \
+	SDC_FILE=$(SLICE_SDC) FILE_LIST=rtl/bslc_decoupled.f EQUIV_DIR=$(SYNTH_DIR)/slice_128k_decoupled/equiv \
 	  KEEP_UNITS='$(EQUIV_UNITS_decoupled)' $(SYNTH_CMD) bslc_slice $(SYNTH_DIR)/slice_128k_decoupled \
 	  BUILD=$(BUILD_PARAM_decoupled) ROWS=128 \
 	  > $(SYNTH_DIR)/slice_128k_decoupled.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/slice_128k_decoupled.log; exit 1; }
 	@cat $(SYNTH_DIR)/slice_128k_decoupled/results.txt
 
 # One layout per build. Each target fails unless the router leaves no
-# violation and setup and hold slack are positive at both corners.
+# violation and setup, hold, recovery and removal slack are all present and at
+# least 0 at both corners.
 PNR_DIR_skewed        = $(PNR_DIR)
 PNR_DIR_decoupled     = $(BUILD_DIR)/pnr_decoupled
 PNR_RESULT_skewed     = $(PNR_RESULT)
@@ -215,9 +220,10 @@ pnr-run-skewed pnr-run-decoupled: pnr-run-%:
 	  SLICE_NETLIST=$(abspath $(PNR_NETLIST_$*)) \
 	  WORK_HOME=$(abspath $(PNR_DIR_$*)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 	grep -q '"detailedroute__route__drc_errors": 0,' $(PNR_DIR_$*)/logs/$(PNR_RESULT_$*)/5_2_route.json
-	awk '{ print } NF != 5 || $$2 != "setup" || $$4 != "hold" || $$3 !~ /^-?[0-9]+\.[0-9]+$$/ || \
-	  $$5 !~ /^-?[0-9]+\.[0-9]+$$/ || $$3 ~ /^-/ || $$5 ~ /^-/ { bad = 1 } END { exit (bad || NR != 2) }' \
+	awk '{ print } NF != 9 || $$2 != "setup" || $$4 != "hold" || $$6 != "recovery" || $$8 != "removal" { bad = 1 } \
+	  { for (i = 3; i <= 9; i += 2) if ($$i !~ /^[0-9]+\.[0-9]+$$/) bad = 1 } END { exit (bad || NR != 2) }' \
 	  $(PNR_DIR_$*)/reports/$(PNR_RESULT_$*)/corner_slack.rpt
+	@cat $(PNR_DIR_$*)/reports/$(PNR_RESULT_$*)/port_slack.rpt
 
 include syn/equiv/equiv.mk
 

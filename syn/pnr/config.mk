@@ -10,7 +10,7 @@ export DESIGN_NICKNAME  = bslc_slice_128k
 # The slice is laid out at ROWS=128 from the gate netlist of synthesis, which
 # the caller names in SLICE_NETLIST.
 export SYNTH_NETLIST_FILES = $(SLICE_NETLIST)
-export SDC_FILE            = $(REPO_DIR)/syn/constraints/bslc.sdc
+export SDC_FILE            = $(REPO_DIR)/syn/constraints/bslc_slice.sdc
 
 # MACROS
 MACRO_NAMES = $(basename $(notdir $(wildcard $(REPO_DIR)/syn/macros/*.v)))

@@ -6,7 +6,7 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 export DESIGN_NICKNAME = bslc_slice_128k_decoupled
-export SDC_FILE        = $(REPO_DIR)/syn/constraints/bslc.sdc
+export SDC_FILE        = $(REPO_DIR)/syn/constraints/bslc_slice.sdc
 
 export EDGE_MACRO_PATTERNS = *u_tag_ram* *u_rptr_ram*
 export EDGE_MACRO_COLUMNS  = 4
