@@ -11,18 +11,32 @@ set data_inputs [all_inputs -no_clocks]
 
 # EARLIEST CHANGE
 # Every input of the slice is driven from flops of the top, directly or
-# through logic, and those flops are taken to see the clock edge when it
-# reaches the slice's clk port. The earliest change is the clock-to-Q of
-# DFFHQNx1 at FF into one D pin (30 ps), less the 5 ps that the driving cell
-# below adds for that load. The top captures every output in a
-# flop, and the largest FF hold time of the library's flops at clock and data
-# slews of 40 ps or less is 18.3 ps (DFFASRHQNx1).
+# through logic. The earliest change is the clock-to-Q of DFFHQNx1 at FF into
+# one D pin (30 ps), less the 5 ps that the driving cell below adds for that
+# load. The top captures every output in a flop, and the largest FF hold time
+# of the library's flops at clock and data slews of 40 ps or less is 18.3 ps
+# (DFFASRHQNx1).
 set input_min 24
 set output_min -19
-set_input_delay -max $io_delay -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $io_delay -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+
+# PORT CLOCK
+# The top's flops and the slice's registers hang from one balanced clock tree.
+# Until the slice's own tree is built, the port delays count from the edge at
+# clk. The layout then names in port_clock_pin the clock pin of a register
+# whose clock arrival stands for that of the top's flops, and the delays count
+# from the clock at that pin instead, at each corner.
+if {[info exists ::port_clock_pin]} {
+  set port_clock $::port_clock_pin
+  set_input_delay -max $io_delay -clock clk -reference_pin $port_clock $data_inputs
+  set_input_delay -min $input_min -clock clk -reference_pin $port_clock $data_inputs
+  set_output_delay -max $io_delay -clock clk -reference_pin $port_clock [all_outputs]
+  set_output_delay -min $output_min -clock clk -reference_pin $port_clock [all_outputs]
+} else {
+  set_input_delay -max $io_delay -clock clk $data_inputs
+  set_input_delay -min $input_min -clock clk $data_inputs
+  set_output_delay -max $io_delay -clock clk [all_outputs]
+  set_output_delay -min $output_min -clock clk [all_outputs]
+}
 
 # DRIVE AND LOAD
 # Each input is driven by a DFFHQNx1 of the top, the smallest flop of the
@@ -37,8 +51,14 @@ set_load 2.0 [all_outputs]
 # removal checks of the slice's flops. Its latest change is the port budget
 # (the clock-to-Q of the synchronizer flop and the top's wire to four slices),
 # and its earliest the rising clock-to-Q of DFFASRHQNx1 at FF into one reset
-# pin (35 ps), less the 3 ps of the driving cell. The two lines below replace
-# the data-input figures for rst_n.
+# pin (35 ps), less the 3 ps of the driving cell. The lines below replace the
+# data-input figures for rst_n. The reset net reaches about 16,000 pins and is
+# buffered only in placement, so the recovery slack that the floorplan stage
+# reports, several nanoseconds short, means nothing.
 set reset_min 32
-set_input_delay -min $reset_min -clock clk [get_ports rst_n]
+if {[info exists ::port_clock_pin]} {
+  set_input_delay -min $reset_min -clock clk -reference_pin $port_clock [get_ports rst_n]
+} else {
+  set_input_delay -min $reset_min -clock clk [get_ports rst_n]
+}
 set_driving_cell -lib_cell DFFASRHQNx1_ASAP7_75t_R -pin QN -from_pin CLK [get_ports rst_n]

@@ -41,3 +41,10 @@ export PLACE_DENSITY    = 0.60
 # HOOKS
 export MACRO_PLACEMENT_TCL   = $(PNR_DIR)/macro_place.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corner_slack.tcl
+
+# PORT CLOCK
+# The port delays count from the clock at a register of the slice once its
+# tree is built, so the repair of the CTS stage runs in the hook, after that
+# change, and not before it.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(PNR_DIR)/port_clock.tcl
