@@ -10,7 +10,7 @@ export DESIGN_NICKNAME  = bslc_slice_128k
 # The slice is laid out at ROWS=128 from the gate netlist of synthesis, which
 # the caller names in SLICE_NETLIST.
 export SYNTH_NETLIST_FILES = $(SLICE_NETLIST)
-export SDC_FILE            = $(REPO_DIR)/syn/constraints/bslc.sdc
+export SDC_FILE            = $(REPO_DIR)/syn/constraints/bslc_slice.sdc
 
 # MACROS
 MACRO_NAMES = $(basename $(notdir $(wildcard $(REPO_DIR)/syn/macros/*.v)))
@@ -41,3 +41,10 @@ export PLACE_DENSITY    = 0.60
 # HOOKS
 export MACRO_PLACEMENT_TCL   = $(PNR_DIR)/macro_place.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corner_slack.tcl
+
+# PORT CLOCK
+# The port delays count from the clock at a register of the slice once its
+# tree is built, so the repair of the CTS stage runs in the hook, after that
+# change, and not before it.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(PNR_DIR)/port_clock.tcl
