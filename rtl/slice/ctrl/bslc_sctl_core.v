@@ -603,7 +603,8 @@ module bslc_sctl_core #(
       .ROWS  (ROWS),
       .ROW_W (ROW_W),
       .BANKS (BANKS),
-      .BANK_W(BANK_W)
+      .BANK_W(BANK_W),
+      .WBTS  (WBTS)
   ) u_mnt (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -635,6 +636,7 @@ module bslc_sctl_core #(
       .wb_keep         (sdat_mnt_wb_keep),
       .wb_tag          (sdat_mnt_wb_tag),
       .wb_drop         (sdat_mnt_wb_drop),
+      .wbt_busy        (sdat_wbt_valid),
       .mnt_reloc_pause (mnt_reloc_pause),
       .reloc_paused    (reloc_paused),
       .cur_op          (mnt_cur_op),

@@ -4,7 +4,8 @@ module bslc_sctl_mnt #(
     parameter ROWS  = 1024,
     parameter ROW_W = 10,
     parameter BANKS = 16,
-    parameter BANK_W = 4
+    parameter BANK_W = 4,
+    parameter WBTS = 64
 ) (
     input clk,
     input rst_n,
@@ -44,6 +45,9 @@ module bslc_sctl_mnt #(
     input        wb_keep,
     input [31:0] wb_tag,
     input        wb_drop,
+
+    // busy writeback trackers of the data side
+    input [WBTS-1:0] wbt_busy,
 
     // relocation
     output mnt_reloc_pause,
@@ -98,6 +102,7 @@ module bslc_sctl_mnt #(
   localparam [2:0] ST_ROWS = 3'd4;
   localparam [2:0] ST_SWEEP = 3'd5;
   localparam [2:0] ST_DRAIN = 3'd6;
+  localparam [2:0] ST_WAIT = 3'd7;
 
   integer i;
 
@@ -131,6 +136,7 @@ module bslc_sctl_mnt #(
   wire [     31:0] mnt_span = mnt_hi_tag - mnt_lo_tag;
   wire             mnt_empty = (mnt_lo_q > mnt_hi_q);
   wire             mnt_by_addr = (mnt_scope_q == SCTL_MNT_RANGE) && (mnt_span < WALK_GROUPS);
+  wire             mnt_sweep_op = !mnt_clean_op && (mnt_scope_q != SCTL_MNT_PART);
 
   // COUNTS
   reg  [CNT_W-1:0] mnt_inflight_q;
@@ -156,6 +162,7 @@ module bslc_sctl_mnt #(
   reg              mnt_row_owed_q;  // the row read of the current row is still to issue
   reg  [BANKS-1:0] mnt_mask_q;  // entries of the current row still to step
   reg              mnt_array_q;  // the operation walks the array
+  reg  [ WBTS-1:0] mnt_wait_q;  // trackers busy after the last row, until each releases
 
   // CLEAN LOCKS
   // A clean leaves its line resident while its writeback is in flight. The
@@ -280,6 +287,7 @@ module bslc_sctl_mnt #(
       mnt_row_owed_q   <= 1'b0;
       mnt_mask_q       <= NO_BANKS;
       mnt_array_q      <= 1'b0;
+      mnt_wait_q       <= {WBTS{1'b0}};
     end else begin
       mnt_done_q <= mnt_drained;
 
@@ -354,11 +362,19 @@ module bslc_sctl_mnt #(
           end
           if (mnt_row_finished) begin
             if (mnt_row_q == LAST_ROW) begin
-              mnt_state_q <= ST_SWEEP;
+              mnt_state_q <= ST_WAIT;
+              mnt_wait_q  <= mnt_sweep_op ? wbt_busy : {WBTS{1'b0}};
             end else begin
               mnt_row_q      <= mnt_row_q + 1'b1;
               mnt_row_owed_q <= 1'b1;
             end
+          end
+        end
+
+        ST_WAIT: begin
+          mnt_wait_q <= mnt_wait_q & wbt_busy;
+          if (mnt_wait_q == {WBTS{1'b0}}) begin
+            mnt_state_q <= ST_SWEEP;
           end
         end
 
@@ -488,6 +504,9 @@ module bslc_sctl_mnt #(
   // scope. A partition scope keeps them, since a lost line has no owner.
   // Lines that the operation's own writebacks lost stay listed, including
   // one that fails in the sweep cycle itself.
+  // The sweep first waits for the trackers that were busy when the walk left
+  // its last row, so a victim in scope that fails meanwhile is removed too.
+  // Later trackers do not extend the wait, and each one needs only its B.
   reg [ 7:0] mnt_sweep_vec;
   reg [33:0] mnt_sweep_line;
   always @* begin
@@ -499,7 +518,7 @@ module bslc_sctl_mnt #(
     end
   end
 
-  assign poison_sweep     = (mnt_state_q == ST_SWEEP) && !mnt_clean_op && (mnt_scope_q != SCTL_MNT_PART);
+  assign poison_sweep     = (mnt_state_q == ST_SWEEP) && mnt_sweep_op;
   assign poison_sweep_vec = mnt_sweep_vec;
 
   // OUTPUTS
