@@ -1,7 +1,8 @@
 // Checker of the slice maintenance engine: queue room, lock reservations, the relocation pause, the poisoned-line sweep and completion.
 module bslc_sctl_mnt_chk #(
     parameter int QUEUE = 16,
-    parameter int LOCKS = 8
+    parameter int LOCKS = 8,
+    parameter int WBTS  = 64
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -29,6 +30,7 @@ module bslc_sctl_mnt_chk #(
     input logic [7:0] poison_sweep_vec,
     input logic       reloc_pause,
     input logic       reloc_paused,
+    input logic [WBTS-1:0] wbt_busy,
     input logic       done
 );
 
@@ -36,6 +38,7 @@ module bslc_sctl_mnt_chk #(
   localparam logic [2:0] ST_SETUP = 3'd1;
   localparam logic [2:0] ST_ADDR = 3'd2;
   localparam logic [2:0] ST_ROWS = 3'd4;
+  localparam logic [2:0] ST_SWEEP = 3'd5;
   localparam logic [2:0] ST_DRAIN = 3'd6;
   localparam logic [1:0] SCOPE_ALL = 2'd2;
 
@@ -116,6 +119,27 @@ module bslc_sctl_mnt_chk #(
   else $error("%m: the whole-cache sweep named %b with %b valid and %b own",
               $sampled(poison_sweep_vec), $sampled(poison_valid), $sampled(own_q | own_now));
 
+  // SWEEP WAIT
+  // The trackers busy when the walk leaves its last row must all have
+  // released before the sweep. A tracker that releases is dropped from the
+  // set, so a later allocation of it does not count.
+  logic [WBTS-1:0] wait_set_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_set_q <= '0;
+    else if (state == ST_ROWS) wait_set_q <= wbt_busy;
+    else wait_set_q <= wait_set_q & wbt_busy;
+  end
+
+  a_sweep_after_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      poison_sweep |-> ((wait_set_q & wbt_busy) == '0))
+  else $error("%m: the sweep ran with trackers %h still busy from the end of the walk",
+              $sampled(wait_set_q & wbt_busy));
+
+  a_sweep_state :
+  assert property (@(posedge clk) disable iff (!rst_n) poison_sweep |-> (state == ST_SWEEP))
+  else $error("%m: sweep outside its state");
+
   a_done_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(done) |-> ($past(state) == ST_DRAIN && $past(wb_count) == 0 && $past(inflight) == 0))
@@ -131,7 +155,8 @@ endmodule
 
 bind bslc_sctl_mnt bslc_sctl_mnt_chk #(
     .QUEUE(SCTL_MNT_QUEUE),
-    .LOCKS(SCTL_MNT_LOCKS)
+    .LOCKS(SCTL_MNT_LOCKS),
+    .WBTS (WBTS)
 ) u_mnt_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -159,6 +184,7 @@ bind bslc_sctl_mnt bslc_sctl_mnt_chk #(
     .poison_sweep_vec(poison_sweep_vec),
     .reloc_pause     (mnt_reloc_pause),
     .reloc_paused    (reloc_paused),
+    .wbt_busy        (wbt_busy),
     .done            (mnt_done_q)
 );
 
