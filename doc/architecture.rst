@@ -1167,7 +1167,10 @@ passes is in ``bslc_sctl_decide_mnt``, beside the demand decision.
   marks such an entry when the add comes in the cycle that a maintenance
   writeback other than a clean leaves its tracker, since the data side adds
   at most one line a cycle, and clears the marks when the next operation
-  starts.
+  starts. The sweep waits until every writeback tracker that was busy when
+  the walk left its last row has released, so a victim in scope that fails
+  meanwhile is removed as well. Trackers allocated during the wait do not
+  extend it.
 * Share. An issue counter gives maintenance the S0 slot after 15 cycles of
   waiting, ahead of replays, relocation and demand, and holds those back while
   the step waits for its credits. Otherwise maintenance takes only slots

@@ -1388,7 +1388,11 @@ under any demand load.
 
 Under any load an array walk of a slice therefore ends within
 ``ROWS (16 + Pp) + 16 E`` cycles, with ``E`` the entry steps, plus the waits
-for writeback trackers, for the 8 cleans and for locked entries. The
+for writeback trackers, for the 8 cleans and for locked entries. An
+invalidate or clean-invalidate walked over the array then waits for the
+writebacks that were in flight when it left its last row, which takes one
+write round trip and at most the longest lock hold ``T_L`` of `Completion
+bound`_, and then removes its scope from the poisoned-line table. The
 operation completes once the last writeback has its B.
 
 Decoupled build
