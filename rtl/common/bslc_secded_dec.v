@@ -35,7 +35,10 @@ module bslc_secded_dec #(
   endfunction
 
   // SYNDROME
+  // Only the Hamming bits of the recomputed check are used.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [CHECK_W-1:0] dec_check_calc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   bslc_secded_enc #(
       .DATA_W (DATA_W),
@@ -46,7 +49,10 @@ module bslc_secded_dec #(
   );
 
   wire [ HAM_W-1:0] dec_ham_syndrome = dec_check_calc[HAM_W-1:0] ^ check[HAM_W-1:0];
-  wire              dec_parity = dec_check_calc[HAM_W] ^ check[HAM_W] ^ (^dec_ham_syndrome);
+  // The parity of the whole codeword equals the stored parity check against
+  // the recomputed one, and is taken flat so that it does not wait for the
+  // syndrome.
+  wire              dec_parity = (^data) ^ (^check);
   wire              dec_ham_zero = (dec_ham_syndrome == {HAM_W{1'b0}});
   wire              dec_in_range = (dec_ham_syndrome <= LAST_POSITION);
 

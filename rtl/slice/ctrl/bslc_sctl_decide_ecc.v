@@ -61,14 +61,50 @@ module bslc_sctl_decide_ecc #(
   // repeated pass and are reported there, so every error is counted.
   wire [BANKS-1:0] pk_err = lk_ecc_single_s7 | lk_ecc_double_s7;
   wire [BANKS-1:0] pk_uncorr = lk_ecc_double_s7 | lk_retire_s7;
-  wire [BANKS-1:0] pk_cand = (|pk_uncorr) ? pk_uncorr : pk_err;
-  reg              pk_found;
-  always @* begin
-    pk_found = 1'b0;
-    for (b = 0; b < BANKS; b = b + 1) begin
-      pick_s7[b] = pk_cand[b] && !pk_found;
-      pk_found   = pk_found || pk_cand[b];
+
+  // Each class takes its lowest bank in groups of eight, from a flat OR of
+  // the groups below and a flat pick inside the group, and the class choice
+  // only steers the two results. A priority chain through the banks here was
+  // the longest path from the tag RAM output register.
+  localparam GROUP = 8;
+  localparam GROUPS = (BANKS + GROUP - 1) / GROUP;
+
+  function [BANKS-1:0] lowest_bank;
+    input [BANKS-1:0] bits;
+    reg [GROUPS*GROUP-1:0] padded;
+    reg [GROUPS*GROUP-1:0] lowest;
+    reg [GROUPS-1:0] group_any;
+    reg group_below;
+    reg bank_below;
+    integer g;
+    integer k;
+    integer n;
+    begin
+      padded = {{(GROUPS * GROUP - BANKS) {1'b0}}, bits};
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        group_any[g] = |padded[GROUP*g+:GROUP];
+      end
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        group_below = 1'b0;
+        for (n = 0; n < g; n = n + 1) begin
+          group_below = group_below | group_any[n];
+        end
+        for (k = 0; k < GROUP; k = k + 1) begin
+          bank_below = 1'b0;
+          for (n = 0; n < k; n = n + 1) begin
+            bank_below = bank_below | padded[GROUP*g+n];
+          end
+          lowest[GROUP*g+k] = padded[GROUP*g+k] && !bank_below && !group_below;
+        end
+      end
+      lowest_bank = lowest[BANKS-1:0];
     end
+  endfunction
+
+  wire [BANKS-1:0] pk_first_uncorr = lowest_bank(pk_uncorr);
+  wire [BANKS-1:0] pk_first_err = lowest_bank(pk_err);
+  always @* begin
+    pick_s7 = (|pk_uncorr) ? pk_first_uncorr : pk_first_err;
   end
 
   // A correctable entry invalidated past the limit without a table record
