@@ -101,7 +101,13 @@ module bslc_port_chk (
     input logic [ 31:0] rd_next_sel,
     input logic [ 31:0] rd_pt_prev_current,
     input logic [  4:0] rd_pt_prev          [32],
-    input logic [ 31:0] rd_tbl_valid
+    input logic [ 31:0] rd_tbl_valid,
+    input logic [ 31:0] rd_tbl_reserved,
+    input logic [ 31:0] rd_id_match,
+    input logic         rd_link_valid,
+    input logic [  4:0] rd_link_idx,
+    input logic         rd_split_rsv,
+    input logic [  4:0] rd_split_rsv_txn
 );
 
   // READ CONTROL
@@ -497,6 +503,19 @@ module bslc_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !pt_order_bad)
   else $error("%m: pass-through read finished ahead of an older pass-through read");
 
+  // PREDECESSOR LINK
+  // The link of a read is written in the cycle after its acceptance, so the
+  // entry must be neither reserved nor being reserved then.
+  a_rd_one_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_id_match))
+  else $error("%m: more than one read entry is the tail of an ID");
+
+  a_rd_link_before_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_link_valid |-> !rd_tbl_reserved[rd_link_idx] &&
+      !(rd_split_rsv && (rd_split_rsv_txn == rd_link_idx)))
+  else $error("%m: read entry reserved before its predecessor link was written");
+
 endmodule
 
 `default_nettype none
@@ -603,7 +622,13 @@ bind bslc_port bslc_port_chk u_port_chk (
     .rd_next_sel(u_rd_ctl.next_sel_q),
     .rd_pt_prev_current(u_rd_ctl.pt_prev_current_q),
     .rd_pt_prev(u_rd_ctl.tbl_pt_prev_q),
-    .rd_tbl_valid(u_rd_ctl.tbl_valid_q)
+    .rd_tbl_valid(u_rd_ctl.tbl_valid_q),
+    .rd_tbl_reserved(u_rd_ctl.tbl_reserved_q),
+    .rd_id_match(u_rd_ctl.tbl_id_match),
+    .rd_link_valid(u_rd_ctl.link_valid_q),
+    .rd_link_idx(u_rd_ctl.link_idx_q),
+    .rd_split_rsv(u_rd_ctl.split_rsv_valid),
+    .rd_split_rsv_txn(u_rd_ctl.split_rsv_txn)
 );
 
 `default_nettype wire

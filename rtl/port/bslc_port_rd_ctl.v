@@ -117,15 +117,36 @@ module bslc_port_rd_ctl (
 
   // tail of the same ID
   reg [N-1:0] tbl_id_match;
-  reg [  4:0] tbl_id_match_idx;
 
   always @(*) begin
-    tbl_id_match_idx = 5'd0;
     for (i = 0; i < N; i = i + 1) begin
       tbl_id_match[i] = tbl_valid_q[i] && tbl_tail_q[i] && (tbl_id_q[i] == s_axi_arid);
-      if (tbl_id_match[i]) begin
-        tbl_id_match_idx = i[4:0];
-      end
+    end
+  end
+
+  // PREDECESSOR LINK
+  // The match vector of an accepted read is registered flat, and the entry's
+  // predecessor index and flag are written from it one cycle later, which
+  // keeps the ID compare off the long cone of the ARID port. Nothing reads
+  // them that early, because only a reserved entry is arbitrated and the
+  // splitter reserves an entry two cycles after acceptance at the earliest.
+  // Only the tail of an ID matches, so the vector is zero or one-hot.
+  reg         link_valid_q;
+  reg [  4:0] link_idx_q;
+  reg [N-1:0] link_match_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_valid_q <= 1'b0;
+    end else begin
+      link_valid_q <= rdc_accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rdc_accept) begin
+      link_idx_q   <= tbl_free_idx;
+      link_match_q <= tbl_id_match;
     end
   end
 
@@ -490,6 +511,20 @@ module bslc_port_rd_ctl (
     end
   end
 
+  // A predecessor that retired in the cycle of acceptance is no longer
+  // valid, and one that retires now clears the link as it is written.
+  reg [4:0] link_prev_idx;
+
+  always @(*) begin
+    link_prev_idx = 5'd0;
+    for (i = 0; i < N; i = i + 1) begin
+      link_prev_idx = link_prev_idx | ({5{link_match_q[i]}} & i[4:0]);
+    end
+  end
+
+  wire [N-1:0] link_live = link_match_q & tbl_valid_q & ~(cur_sel_q & {N{cur_retire}});
+  wire link_has_prev = |link_live;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_valid_q    <= {N{1'b0}};
@@ -530,9 +565,10 @@ module bslc_port_rd_ctl (
         tbl_reserved_q[tbl_free_idx] <= 1'b0;
         tbl_tail_q[tbl_free_idx] <= 1'b1;
         tbl_ready_q[tbl_free_idx] <= 1'b0;
-        tbl_has_prev_q[tbl_free_idx] <= (|tbl_id_match) &&
-            !(cur_retire && (tbl_id_match_idx == cur_idx_q));
         tbl_pt_wait_q[tbl_free_idx] <= ar_pass && pt_tail_valid_q && !pt_tail_retire;
+      end
+      if (link_valid_q) begin
+        tbl_has_prev_q[link_idx_q] <= link_has_prev;
       end
     end
   end
@@ -547,9 +583,11 @@ module bslc_port_rd_ctl (
     if (split_rsv_valid) begin
       tbl_slot_q[split_rsv_txn] <= split_rsv_base;
     end
+    if (link_valid_q) begin
+      tbl_prev_q[link_idx_q] <= link_prev_idx;
+    end
     if (rdc_accept) begin
       tbl_id_q[tbl_free_idx]    <= s_axi_arid;
-      tbl_prev_q[tbl_free_idx]  <= tbl_id_match_idx;
       tbl_pt_prev_q[tbl_free_idx] <= pt_tail_q;
       tbl_pass_q[tbl_free_idx]  <= ar_pass;
       tbl_addr_q[tbl_free_idx]  <= s_axi_araddr;
