@@ -104,6 +104,20 @@ module bslc_regs (
   localparam [1:0] CNT_MISS_SEL = BSLC_REG_PART_MISS[3:2];
   localparam [1:0] CNT_OCC_SEL = BSLC_REG_PART_OCC[3:2];
 
+  // WRITE SELECT BITS
+  localparam SEL_CTRL = 0;
+  localparam SEL_PERIOD = 1;
+  localparam SEL_LOSS = 2;
+  localparam SEL_IRQ_STATUS = 3;
+  localparam SEL_IRQ_ENABLE = 4;
+  localparam SEL_MNT_CTRL = 5;
+  localparam SEL_MNT_LO_L = 6;
+  localparam SEL_MNT_LO_H = 7;
+  localparam SEL_MNT_HI_L = 8;
+  localparam SEL_MNT_HI_H = 9;
+  localparam SEL_ECC_INFO = 10;
+  localparam SEL_W = 11;
+
   input clk;
   input rst_n;
 
@@ -194,6 +208,10 @@ module bslc_regs (
   reg [DATA_W-1:0] regs_prdata_q;
   reg regs_pslverr_q;
   reg regs_ready_q;
+  reg [DATA_W-1:0] regs_wbase_q;  // value under a write, from the setup phase
+  reg [SEL_W-1:0] regs_sel_q;  // write select, one bit per register
+  reg [NP-1:0] regs_sel_weight_q;
+  reg [NP-1:0] regs_sel_cap_q;
 
   // SUB-BLOCK READ VALUES
   wire [CNT_W-1:0] regs_ecc_corr;
@@ -328,27 +346,72 @@ module bslc_regs (
     end
   end
 
+  // SETUP-PHASE WRITE DECODE
+  wire regs_dec_ctrl = apb_pwrite && (apb_paddr == BSLC_REG_CTRL);
+  wire regs_dec_period = apb_pwrite && (apb_paddr == BSLC_REG_RELOC_PERIOD);
+  wire regs_dec_loss = apb_pwrite && (apb_paddr == BSLC_REG_LOSS);
+  wire regs_dec_irq_status = apb_pwrite && (apb_paddr == BSLC_REG_IRQ_STATUS);
+  wire regs_dec_irq_enable = apb_pwrite && (apb_paddr == BSLC_REG_IRQ_ENABLE);
+  wire regs_dec_mnt_ctrl = apb_pwrite && (apb_paddr == BSLC_REG_MNT_CTRL);
+  wire regs_dec_mnt_lo_l = apb_pwrite && (apb_paddr == BSLC_REG_MNT_LO_L);
+  wire regs_dec_mnt_lo_h = apb_pwrite && (apb_paddr == BSLC_REG_MNT_LO_H);
+  wire regs_dec_mnt_hi_l = apb_pwrite && (apb_paddr == BSLC_REG_MNT_HI_L);
+  wire regs_dec_mnt_hi_h = apb_pwrite && (apb_paddr == BSLC_REG_MNT_HI_H);
+  wire regs_dec_ecc_info = apb_pwrite && (apb_paddr == BSLC_REG_ECC_INFO);
+  wire [SEL_W-1:0] regs_dec = {
+    regs_dec_ecc_info,
+    regs_dec_mnt_hi_h,
+    regs_dec_mnt_hi_l,
+    regs_dec_mnt_lo_h,
+    regs_dec_mnt_lo_l,
+    regs_dec_mnt_ctrl,
+    regs_dec_irq_enable,
+    regs_dec_irq_status,
+    regs_dec_loss,
+    regs_dec_period,
+    regs_dec_ctrl
+  };
+  reg [NP-1:0] regs_dec_weight;
+  reg [NP-1:0] regs_dec_cap;
+
+  always @(*) begin : b_dec_part
+    integer i;
+    for (i = 0; i < NP; i = i + 1) begin
+      regs_dec_weight[i] = apb_pwrite && regs_in_weight && (regs_arr_part == i[BSLC_PART_W-1:0]);
+      regs_dec_cap[i] = apb_pwrite && regs_in_cap && (regs_arr_part == i[BSLC_PART_W-1:0]);
+    end
+  end
+
   // APB PHASES
-  // Read data and the error are captured in the setup phase and presented in
-  // the access phase, so no path runs from the APB inputs to its outputs.
+  // The read data, the error, the write selects and the value under a write
+  // are taken in the setup phase, so the access phase decodes no address.
   // PREADY is low only in reset. An access phase that waited through reset is
   // captured again in its first cycle out of reset and completes in the next.
+  // A select is kept for the one cycle after its capture, which is always the
+  // access phase, so the write needs no PREADY term.
   wire regs_setup = apb_psel && !apb_penable;
   wire regs_access = apb_psel && apb_penable;
   wire regs_capture = regs_setup || (regs_access && !regs_ready_q);
   wire regs_error = !regs_mapped || (apb_pwrite && !regs_writable);
-  wire regs_wr = regs_access && regs_ready_q && apb_pwrite && regs_mapped && regs_writable;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_ready_q   <= 1'b0;
-      regs_prdata_q  <= {DATA_W{1'b0}};
-      regs_pslverr_q <= 1'b0;
+      regs_ready_q      <= 1'b0;
+      regs_prdata_q     <= {DATA_W{1'b0}};
+      regs_pslverr_q    <= 1'b0;
+      regs_wbase_q      <= {DATA_W{1'b0}};
+      regs_sel_q        <= {SEL_W{1'b0}};
+      regs_sel_weight_q <= {NP{1'b0}};
+      regs_sel_cap_q    <= {NP{1'b0}};
     end else begin
-      regs_ready_q <= 1'b1;
+      regs_ready_q      <= 1'b1;
+      regs_sel_q        <= regs_capture ? regs_dec : {SEL_W{1'b0}};
+      regs_sel_weight_q <= regs_capture ? regs_dec_weight : {NP{1'b0}};
+      regs_sel_cap_q    <= regs_capture ? regs_dec_cap : {NP{1'b0}};
       if (regs_capture) begin
         regs_prdata_q  <= apb_pwrite ? {DATA_W{1'b0}} : regs_rdata;
         regs_pslverr_q <= regs_error;
+        regs_wbase_q   <= regs_rdata;
       end
     end
   end
@@ -359,22 +422,25 @@ module bslc_regs (
   };
   wire [DATA_W-1:0] regs_set_bits = apb_pwdata & regs_bytes;
 
-  wire regs_wr_ctrl = regs_wr && (apb_paddr == BSLC_REG_CTRL);
-  wire regs_wr_period = regs_wr && (apb_paddr == BSLC_REG_RELOC_PERIOD);
-  wire regs_wr_loss = regs_wr && (apb_paddr == BSLC_REG_LOSS);
-  wire regs_wr_irq_status = regs_wr && (apb_paddr == BSLC_REG_IRQ_STATUS);
-  wire regs_wr_irq_enable = regs_wr && (apb_paddr == BSLC_REG_IRQ_ENABLE);
-  wire regs_wr_mnt_ctrl = regs_wr && (apb_paddr == BSLC_REG_MNT_CTRL);
-  wire regs_wr_mnt_lo_l = regs_wr && (apb_paddr == BSLC_REG_MNT_LO_L);
-  wire regs_wr_mnt_lo_h = regs_wr && (apb_paddr == BSLC_REG_MNT_LO_H);
-  wire regs_wr_mnt_hi_l = regs_wr && (apb_paddr == BSLC_REG_MNT_HI_L);
-  wire regs_wr_mnt_hi_h = regs_wr && (apb_paddr == BSLC_REG_MNT_HI_H);
-  wire regs_wr_ecc_info = regs_wr && (apb_paddr == BSLC_REG_ECC_INFO);
-  wire regs_wr_weight = regs_wr && regs_in_weight;
-  wire regs_wr_cap = regs_wr && regs_in_cap;
+  // ACCESS-PHASE WRITES
+  wire regs_wr_ctrl = regs_access && regs_sel_q[SEL_CTRL];
+  wire regs_wr_period = regs_access && regs_sel_q[SEL_PERIOD];
+  wire regs_wr_loss = regs_access && regs_sel_q[SEL_LOSS];
+  wire regs_wr_irq_status = regs_access && regs_sel_q[SEL_IRQ_STATUS];
+  wire regs_wr_irq_enable = regs_access && regs_sel_q[SEL_IRQ_ENABLE];
+  wire regs_wr_mnt_ctrl = regs_access && regs_sel_q[SEL_MNT_CTRL];
+  wire regs_wr_mnt_lo_l = regs_access && regs_sel_q[SEL_MNT_LO_L];
+  wire regs_wr_mnt_lo_h = regs_access && regs_sel_q[SEL_MNT_LO_H];
+  wire regs_wr_mnt_hi_l = regs_access && regs_sel_q[SEL_MNT_HI_L];
+  wire regs_wr_mnt_hi_h = regs_access && regs_sel_q[SEL_MNT_HI_H];
+  wire regs_wr_ecc_info = regs_access && regs_sel_q[SEL_ECC_INFO];
+  wire [NP-1:0] regs_wr_weight = {NP{regs_access}} & regs_sel_weight_q;
+  wire [NP-1:0] regs_wr_cap = {NP{regs_access}} & regs_sel_cap_q;
 
-  // A write merges into the current read value of the addressed register.
-  wire [DATA_W-1:0] regs_wvalue = (regs_rdata & ~regs_bytes) | regs_set_bits;
+  // A write merges into the value the addressed register had in the setup
+  // phase. Only APB writes change the writable fields, so that value still
+  // holds in the access phase.
+  wire [DATA_W-1:0] regs_wvalue = (regs_wbase_q & ~regs_bytes) | regs_set_bits;
 
   // MAINTENANCE SEQUENCER
   // A refused start leaves MNT_CTRL as it was and only sets REJECTED.
@@ -454,10 +520,10 @@ module bslc_regs (
         regs_mnt_hi_h_q <= regs_wvalue[ADDR_H_W-1:0];
       end
       for (i = 0; i < NP; i = i + 1) begin
-        if (regs_wr_weight && regs_arr_part == i[BSLC_PART_W-1:0]) begin
+        if (regs_wr_weight[i]) begin
           regs_weight_q[i] <= regs_wvalue[WEIGHT_W-1:0];
         end
-        if (regs_wr_cap && regs_arr_part == i[BSLC_PART_W-1:0]) begin
+        if (regs_wr_cap[i]) begin
           regs_cap_q[i] <= regs_wvalue[CAP_W-1:0];
         end
       end

@@ -230,8 +230,8 @@ module bslc_regs_ecc (
   end
 
   // COUNTS
-  // The clear selects after the saturating add, because the write decode
-  // arrives late. A cleared count restarts at the events of that cycle.
+  // The clear selects after the saturating add, because it comes from the
+  // APB access phase. A cleared count restarts at the events of that cycle.
   reg [CNT_W-1:0] ecc_corr_count_q;
   reg [CNT_W-1:0] ecc_uncorr_count_q;
 
@@ -255,7 +255,9 @@ module bslc_regs_ecc (
   end
 
   // FIRST-ERROR CAPTURE
-  // Events of the clearing cycle are applied after the clear.
+  // Events of the clearing cycle are applied after the clear. The clear comes
+  // from the APB access phase, so it is the last select of every capture
+  // register and both outcomes are formed ahead of it.
   reg ecc_cap_valid_q;
   reg ecc_cap_uncorr_q;
   reg [ARRAY_W-1:0] ecc_cap_array_q;
@@ -268,9 +270,37 @@ module bslc_regs_ecc (
 
   wire ecc_found = |ecc_valid_q;
   wire ecc_several = (ecc_corr_inc_q + ecc_uncorr_inc_q) > {{(INC_W - 1) {1'b0}}, 1'b1};
-  wire ecc_full = ecc_cap_valid_q && !ecc_clear;
-  wire ecc_capture = ecc_found && !ecc_full;
-  wire ecc_overflow = ecc_found && (ecc_full || ecc_several);
+  wire ecc_capture_kept = ecc_found && !ecc_cap_valid_q;
+  wire ecc_overflow_kept = ecc_found && (ecc_cap_valid_q || ecc_several);
+  wire ecc_overflow_cleared = ecc_found && ecc_several;
+
+  // captured record, packed
+  localparam CAP_W = 1 + 1 + ARRAY_W + BSLC_SLICE_W + 1 + SYN_W + ECC_LOC_W + BSLC_LA_W;
+
+  wire [CAP_W-1:0] ecc_cap_held = {
+    ecc_cap_valid_q,
+    ecc_cap_uncorr_q,
+    ecc_cap_array_q,
+    ecc_cap_slice_q,
+    ecc_cap_line_valid_q,
+    ecc_cap_syndrome_q,
+    ecc_cap_loc_q,
+    ecc_cap_line_q
+  };
+  wire [CAP_W-1:0] ecc_cap_new = {
+    1'b1,
+    ecc_uncorr_q[ecc_first],
+    ecc_sel_array,
+    ecc_first[CH_W-1:1],
+    ecc_sel_line_valid,
+    ecc_cap_syndrome,
+    ecc_cap_loc,
+    ecc_sel_line_valid ? ecc_sel_line : {BSLC_LA_W{1'b0}}
+  };
+  wire [CAP_W-1:0] ecc_cap_kept = ecc_capture_kept ? ecc_cap_new : ecc_cap_held;
+  wire [CAP_W-1:0] ecc_cap_cleared = ecc_found ? ecc_cap_new : {CAP_W{1'b0}};
+  wire [CAP_W-1:0] ecc_cap_next = ecc_clear ? ecc_cap_cleared : ecc_cap_kept;
+  wire ecc_overflow_next = ecc_clear ? ecc_overflow_cleared : (ecc_overflow_kept || ecc_overflow_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,30 +314,17 @@ module bslc_regs_ecc (
       ecc_cap_line_q       <= {BSLC_LA_W{1'b0}};
       ecc_overflow_q       <= 1'b0;
     end else begin
-      if (ecc_capture) begin
-        ecc_cap_valid_q      <= 1'b1;
-        ecc_cap_uncorr_q     <= ecc_uncorr_q[ecc_first];
-        ecc_cap_array_q      <= ecc_sel_array;
-        ecc_cap_slice_q      <= ecc_first[CH_W-1:1];
-        ecc_cap_line_valid_q <= ecc_sel_line_valid;
-        ecc_cap_syndrome_q   <= ecc_cap_syndrome;
-        ecc_cap_loc_q        <= ecc_cap_loc;
-        ecc_cap_line_q       <= ecc_sel_line_valid ? ecc_sel_line : {BSLC_LA_W{1'b0}};
-      end else if (ecc_clear) begin
-        ecc_cap_valid_q      <= 1'b0;
-        ecc_cap_uncorr_q     <= 1'b0;
-        ecc_cap_array_q      <= {ARRAY_W{1'b0}};
-        ecc_cap_slice_q      <= {BSLC_SLICE_W{1'b0}};
-        ecc_cap_line_valid_q <= 1'b0;
-        ecc_cap_syndrome_q   <= {SYN_W{1'b0}};
-        ecc_cap_loc_q        <= {ECC_LOC_W{1'b0}};
-        ecc_cap_line_q       <= {BSLC_LA_W{1'b0}};
-      end
-      if (ecc_overflow) begin
-        ecc_overflow_q <= 1'b1;
-      end else if (ecc_clear) begin
-        ecc_overflow_q <= 1'b0;
-      end
+      {
+        ecc_cap_valid_q,
+        ecc_cap_uncorr_q,
+        ecc_cap_array_q,
+        ecc_cap_slice_q,
+        ecc_cap_line_valid_q,
+        ecc_cap_syndrome_q,
+        ecc_cap_loc_q,
+        ecc_cap_line_q
+      } <= ecc_cap_next;
+      ecc_overflow_q <= ecc_overflow_next;
     end
   end
 
