@@ -1,6 +1,8 @@
 module bslc_regs_chk #(
     parameter int IRQ_W = 7,
-    parameter int NS = 4
+    parameter int NS = 4,
+    parameter int NP = 16,
+    parameter int SEL_W = 11
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -16,10 +18,42 @@ module bslc_regs_chk #(
     input logic [     31:0] regs_ecc_uncorr,
     input logic [     15:0] regs_ecc_info,
     input logic [     14:0] regs_ecc_loc,
-    input logic [     33:0] regs_ecc_line
+    input logic [     33:0] regs_ecc_line,
+    input logic             regs_access,
+    input logic             regs_ready_q,
+    input logic [SEL_W-1:0] regs_sel_q,
+    input logic [SEL_W-1:0] regs_dec,
+    input logic [   NP-1:0] regs_sel_weight_q,
+    input logic [   NP-1:0] regs_dec_weight,
+    input logic [   NP-1:0] regs_sel_cap_q,
+    input logic [   NP-1:0] regs_dec_cap,
+    input logic             regs_pslverr_q,
+    input logic             regs_error
 );
 
   int fails;
+
+  // REGISTERED DECODE
+  // PADDR and PWRITE hold from the setup phase through the access phase, so
+  // the selects and the error taken in the setup phase match a decode of the
+  // access phase.
+  a_decode_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_access && regs_ready_q |->
+                   regs_sel_q == regs_dec && regs_sel_weight_q == regs_dec_weight &&
+                   regs_sel_cap_q == regs_dec_cap && regs_pslverr_q == regs_error)
+  else begin
+    fails++;
+    $error("a_decode_registered");
+  end
+  a_select_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_sel_q != '0 || regs_sel_weight_q != '0 || regs_sel_cap_q != '0 |->
+                   regs_access)
+  else begin
+    fails++;
+    $error("a_select_in_access");
+  end
 
   // INTERRUPT
   a_irq_follows :
@@ -93,7 +127,9 @@ endmodule
 
 bind bslc_regs bslc_regs_chk #(
     .IRQ_W(IRQ_W),
-    .NS   (NS)
+    .NS   (NS),
+    .NP   (NP),
+    .SEL_W(SEL_W)
 ) u_regs_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -109,7 +145,17 @@ bind bslc_regs bslc_regs_chk #(
     .regs_ecc_uncorr   (regs_ecc_uncorr),
     .regs_ecc_info     (regs_ecc_info),
     .regs_ecc_loc      (regs_ecc_loc),
-    .regs_ecc_line     (regs_ecc_line)
+    .regs_ecc_line     (regs_ecc_line),
+    .regs_access       (regs_access),
+    .regs_ready_q      (regs_ready_q),
+    .regs_sel_q        (regs_sel_q),
+    .regs_dec          (regs_dec),
+    .regs_sel_weight_q (regs_sel_weight_q),
+    .regs_dec_weight   (regs_dec_weight),
+    .regs_sel_cap_q    (regs_sel_cap_q),
+    .regs_dec_cap      (regs_dec_cap),
+    .regs_pslverr_q    (regs_pslverr_q),
+    .regs_error        (regs_error)
 );
 
 `default_nettype wire
