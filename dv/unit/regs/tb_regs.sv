@@ -333,9 +333,12 @@ module tb_regs;
     return (target == 0) ? apb_pready : build_pready;
   endfunction
 
+  bit apb_chain;  // the next setup phase follows this access phase at once
+  bit apb_held;  // the last transfer left PSEL high for the next setup phase
+
   task automatic apb_xfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata, output logic err);
-    @(posedge clk);
+    if (!apb_held) @(posedge clk);
     apb_psel <= 1'b1;
     apb_penable <= 1'b0;
     apb_pwrite <= write;
@@ -354,7 +357,8 @@ module tb_regs;
     rdata = (target == 0) ? apb_prdata : build_prdata;
     err   = (target == 0) ? apb_pslverr : build_pslverr;
     @(posedge clk);
-    apb_psel <= 1'b0;
+    apb_held = apb_chain;
+    if (!apb_chain) apb_psel <= 1'b0;
     apb_penable <= 1'b0;
   endtask
 
@@ -503,6 +507,53 @@ module tb_regs;
                   ((old_value & ~bytes) | (new_value & bytes)) & table_regs[i].write_mask, {
                   "strobe ", table_regs[i].name});
       end
+    end
+  endtask
+
+  // BACK-TO-BACK TRANSFERS
+  task automatic b2b_xfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                          input logic [31:0] want, input logic want_err, input string what);
+    logic [31:0] data;
+    logic err;
+    apb_xfer(write, addr, wdata, write ? 4'hF : 4'h0, data, err);
+    if (data !== want || err !== want_err) begin
+      $error("%s: %h returns %h with PSLVERR %b, expected %h with %b", what, addr, data, err, want,
+             want_err);
+      errors++;
+    end
+  endtask
+
+  task automatic test_back_to_back();
+    logic [31:0] value[$];
+    int rw[$];
+    foreach (table_regs[i]) begin
+      // START is covered by the maintenance test
+      if (table_regs[i].access == RW && table_regs[i].addr != 12'h030) rw.push_back(i);
+    end
+    apb_chain = 1'b1;
+
+    // each write followed at once by a read of the same register
+    foreach (rw[k]) begin
+      logic [31:0] v;
+      v = $urandom();
+      value.push_back(v);
+      b2b_xfer(1'b1, table_regs[rw[k]].addr, v, 32'h0, 1'b0, {"chained write ",
+               table_regs[rw[k]].name});
+      b2b_xfer(1'b0, table_regs[rw[k]].addr, 32'h0, v & table_regs[rw[k]].write_mask, 1'b0, {
+               "read after chained write ", table_regs[rw[k]].name});
+    end
+
+    // refused accesses in the chain
+    b2b_xfer(1'b1, 12'h000, 32'hFFFF_FFFF, 32'h0, 1'b1, "chained write of ID");
+    b2b_xfer(1'b0, 12'h009, 32'h0, 32'h0, 1'b1, "chained unaligned read");
+    b2b_xfer(1'b1, 12'h009, 32'hFFFF_FFFF, 32'h0, 1'b1, "chained unaligned write");
+    b2b_xfer(1'b0, 12'h000, 32'h0, 32'h42534C43, 1'b0, "chained read of ID");
+
+    // reads in reverse order, the last one closing the chain
+    for (int k = rw.size() - 1; k >= 0; k--) begin
+      if (k == 0) apb_chain = 1'b0;
+      b2b_xfer(1'b0, table_regs[rw[k]].addr, 32'h0, value[k] & table_regs[rw[k]].write_mask, 1'b0,
+               {"chained read ", table_regs[rw[k]].name});
     end
   endtask
 
@@ -1615,6 +1666,7 @@ module tb_regs;
     test_unmapped();
     test_read_only();
     test_read_write();
+    test_back_to_back();
     test_config_outputs();
     test_status();
     test_maintenance();
