@@ -163,12 +163,11 @@ checked against, as listed.
 ## Measured results
 
 The simulator figures come from the testbench against its memory model with a
-100-cycle read latency. They were printed by `make perf` on revision ef7527e.
-The RTL of 3313382, which every synthesis and layout figure below is of,
-differs from it only in where the tag ECC report picks its corrected tag and
-in the write enable of the decoupled tag repair, which act only on tag errors,
-and no performance line injects one. The two pipeline figures come from
-`make test`. The performance tests fail when a target is missed.
+100-cycle read latency. They were printed by `make perf` on revision 23da772,
+whose RTL differs from that of 81181a8, which the synthesis and layout
+figures below are of, only in the write decode of the register block. The
+two pipeline figures come from `make test`. The performance tests fail when
+a target is missed.
 
 | Figure | Target | Skewed | Decoupled | Make target |
 |---|---|---|---|---|
@@ -190,26 +189,29 @@ fan-out unbuffered. We hold the design to the second.
 
 | Run | Target | Result | Make target |
 |---|---|---|---|
-| Whole design, skewed build | no negative slack on the ideal-clock path reports | met: +83.1 ps, no endpoint below zero, 1,458,411 cells (320,222 registers). The worst endpoints run from the read pointer of the data side's B queue into the poisoned-line table | `make synth` |
-| Whole design, decoupled build | as above | met: +32.7 ps, no endpoint below zero, 1,595,577 cells (310,476 registers), 4.9 GB peak memory. The worst endpoints are the repair enables of the decoupled commit, from the tag RAM output. The decoupled commit paths have little margin and moved by more than 100 ps between earlier runs (timing:decoupled-commit-depth) | `make synth-decoupled` |
-| One skewed slice at 128 KiB | as above | met: +209.5 ps, no endpoint below zero, 331,258 cells (71,125 registers) | `make synth-slice` |
-| One decoupled slice at 128 KiB | as above | met: +101.8 ps, no endpoint below zero, 381,150 cells (75,788 registers) | `make synth-slice-decoupled` |
-| Layout of one skewed slice at 128 KiB, both corners | every net routed, no router violation, setup and hold met at WC and BC | met: no router violation; WC setup +608.4 ps and hold +46.2 ps, BC setup +1,356.3 ps and hold +9.2 ps | `make pnr` |
-| Layout of one decoupled slice at 128 KiB, both corners | as above | met: no router violation; WC setup +345.9 ps and hold +42.9 ps, BC setup +1,305.2 ps and hold +9.7 ps | `make pnr-decoupled` |
+| Whole design, skewed build | no negative slack on the ideal-clock path reports | met: +57.4 ps, no endpoint below zero, 1,460,903 cells (320,737 registers). The worst endpoints run from `m_axi_arready` into the AR queue of the fill unit | `make synth` |
+| Whole design, decoupled build | as above | missed by 18.6 ps: six endpoints below zero, all tag entries of the decoupled commit record of one slice, each from a tag RAM output register; 1,597,755 cells (310,989 registers), 5.5 GB peak memory. These paths have little margin and moved by more than 100 ps between runs (timing:decoupled-commit-depth) | `make synth-decoupled` |
+| One skewed slice at 128 KiB | as above | met: +115.9 ps, no endpoint below zero, 332,298 cells (71,197 registers) | `make synth-slice` |
+| One decoupled slice at 128 KiB | as above | met: +47.4 ps, no endpoint below zero, 381,195 cells (75,860 registers) | `make synth-slice-decoupled` |
+| Layout of one skewed slice at 128 KiB, both corners | every net routed, no router violation, setup, hold, recovery and removal met at WC and BC, with delays on every port | met: no router violation; WC setup +1,013.0 ps, hold +38.5 ps, recovery +1,189.3 ps, removal +312.3 ps; BC setup +1,593.7 ps, hold +19.4 ps, recovery +1,673.9 ps, removal +162.6 ps | `make pnr` |
+| Layout of one decoupled slice at 128 KiB, both corners | as above | met: no router violation; WC setup +794.2 ps, hold +41.7 ps, recovery +1,213.7 ps, removal +344.5 ps; BC setup +1,581.1 ps, hold +19.5 ps, recovery +1,708.3 ps, removal +188.7 ps | `make pnr-decoupled` |
 | Routed skewed slice against its synthesized netlist | proof | proved | `make equiv-route` |
 | Routed decoupled slice against its synthesized netlist | proof | proved | `make equiv-route-decoupled` |
 | Synthesized slices against the RTL, unit by unit | every unit proved | met: all 22 units of the skewed slice and all 24 of the decoupled one, then both slice tops with the units as boxes | `make equiv-synth` |
 | One top-level test (`rnd`) on the synthesized netlist of the skewed top at 64 rows, from X | passes, every control output known after initialization | met: passed, 8,004 cycles checked, none unknown | `make gls` |
 
-Every figure of this table is of the RTL of revision 3313382, and later
-revisions change only the testbench, the known issues and the documents.
-Synthesis keeps the slice's units as modules, and the layouts take those
-netlists. On 8 cores shared with other runs, `make synth` took 15 minutes of
-wall time and `make synth-decoupled` 11, at about 5 GB each, and `make pnr`
-and `make pnr-decoupled` 17 and 26 minutes of flow time. Synthesis, layout and equivalence are
-described in `syn/README.rst`.
+Every figure of this table is of the RTL of revision 81181a8. The slice
+targets ran on 23da772, whose RTL differs only in the register block, which
+the slice does not contain. The constraints time the release of the slice's
+synchronized reset and give every port a latest and an earliest change, a
+driving cell and a load (`syn/README.rst`, Constraints). Synthesis keeps the
+slice's units as modules, and the layouts take those netlists. On 8 cores
+shared with other runs, `make synth` took 6 minutes of wall time and
+`make synth-decoupled` 7, at about 5.5 GB each, and `make pnr` and
+`make pnr-decoupled` 22 and 27 minutes of flow time. Synthesis, layout and
+equivalence are described in `syn/README.rst`.
 
-The timing of the four synthesis runs was reached in two rounds of redesign,
+The timing of the synthesis runs was reached in three rounds of redesign,
 each ended by synthesis and a read of the 400 worst endpoints:
 
 - a writeback-tracker release of the data side no longer reaches S0 in its
@@ -222,14 +224,23 @@ each ended by synthesis and a read of the 400 worst endpoints:
   enables and the pick's fields at S8 from registers;
 - the tag ECC report picks its corrected tag at S8 from registered copies of
   every bank, and the decoupled repair entries are built from the decoder
-  flags with only their write enable masked by the pick.
+  flags with only their write enable masked by the pick;
+- the rewritten tag error is picked in groups of eight banks, and the
+  decoder's overall parity is a flat XOR of the stored word;
+- the read predecessor link of a port is written one cycle after the AR from
+  a registered match vector, and the register block decodes its writes in
+  the setup phase, so that no input port reaches a wide register file
+  through an address or ID compare in one cycle.
+
+The last round left the decoupled commit record of the whole decoupled
+design 18.6 ps short, and it is listed (timing:decoupled-commit-depth).
 
 Verification beyond the tests (the mutants run in CI, the others outside it):
 
 | Check | Target | Result | Make target |
 |---|---|---|---|
 | Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met in the clean-clone CI run of 67a45cd: 31 of 31 caught (the 30 drawn faults and the writeback-tracker line-lock fault H01, added by hand), none waived or proved | `make mutants` |
-| Formal proofs at small sizes | every proof passes, bounded proofs at a depth whose cover run reaches every guarded state | not rerun on the RTL of 3313382 (`formal:not-rerun`). Met within bounded windows, on the RTL of b7b17c4 and the proof files of 23fd3c9: `make formal` passed all 13 runs in 53 min 31 s of wall time (107 CPU minutes) with three jobs. Skewed build: 25 cycles from reset (two MSHRs on one row reached at step 23), 20 cycles from reset with maintenance running (a maintenance step on a locked line at step 17), and 20 cycles from a state that three staged runs reach two cycles before the first row capture commits (a capture taking a tracker, a swap-entry write and a destination pass at steps 2, 9 and 11). Decoupled build: 20 cycles from reset, and 24 cycles from each of two states of a directed walk that wraps the data-entry pointer and starts a rekey (a held draw, an evict pass, two MSHRs on one row, a capture taking trackers, a dropped capture, a destination pass and a write in place on a line in motion). No proof is unbounded except the commit-order queue (k-induction), and nothing is proved between the windows (`formal:depth`, `formal:decoupled-reach`). Both planted lock faults are caught by the skewed proof (steps 24 and 23) and by `rnd`, and the planted writeback-tracker lock fault by neither there. That fault is now caught by the top-level test `wbt_lock` and is mutant H01 (`formal:wbt-fault`) | `make formal` |
+| Formal proofs at small sizes | every proof passes, bounded proofs at a depth whose cover run reaches every guarded state | not rerun on the current RTL (`formal:not-rerun`). Met within bounded windows, on the RTL of b7b17c4 and the proof files of 23fd3c9: `make formal` passed all 13 runs in 53 min 31 s of wall time (107 CPU minutes) with three jobs. Skewed build: 25 cycles from reset (two MSHRs on one row reached at step 23), 20 cycles from reset with maintenance running (a maintenance step on a locked line at step 17), and 20 cycles from a state that three staged runs reach two cycles before the first row capture commits (a capture taking a tracker, a swap-entry write and a destination pass at steps 2, 9 and 11). Decoupled build: 20 cycles from reset, and 24 cycles from each of two states of a directed walk that wraps the data-entry pointer and starts a rekey (a held draw, an evict pass, two MSHRs on one row, a capture taking trackers, a dropped capture, a destination pass and a write in place on a line in motion). No proof is unbounded except the commit-order queue (k-induction), and nothing is proved between the windows (`formal:depth`, `formal:decoupled-reach`). Both planted lock faults are caught by the skewed proof (steps 24 and 23) and by `rnd`, and the planted writeback-tracker lock fault by neither there. That fault is now caught by the top-level test `wbt_lock` and is mutant H01 (`formal:wbt-fault`) | `make formal` |
 | Line and branch coverage of the RTL | 90% of lines and of branches in each build | not met, and partial: on the RTL tree of afb742b the passes of `make coverage` had results for 58 of the 214 lines of the list when read (the 32 core-group lines of both builds and 26 unit lines, 56 passing). They give 92.89% lines and 91.93% branches in the skewed build and 91.69% lines and 88.90% branches in the decoupled build (90.78% and 89.23% merged, `rtl/slice/ctrl` below 90%). The other lines had not run, some because their models were killed for lack of memory (`check:coverage`, `dv/coverage/README.rst`, Figures) | `make coverage`, `make coverage-report` |
 
 ## Known issues
@@ -241,9 +252,11 @@ and a reason each, in `dv/known_issues.list`. The main ones are:
   limit is lost, even when the error is correctable, and the loss is reported
   through the lost-data flag and `ECC_UNCORR` (ecc:limit-dirty-loss,
   ecc:limit-rounds, ecc:stuck-agree);
-- the decoupled commit paths meet the clock with little margin and moved by
-  more than 100 ps between runs (timing:decoupled-commit-depth,
-  timing:victim-draw-depth);
+- the whole decoupled design misses the clock by 18.6 ps on its ideal-clock
+  path reports (`make synth-decoupled`) in the tag entries of the decoupled
+  commit record, whose paths moved by more than 100 ps between runs, while
+  both 128 KiB slices meet it in synthesis and layout
+  (timing:decoupled-commit-depth, timing:victim-draw-depth);
 - the full-size design is not checked for equivalence, only the 128 KiB
   slices (check:equivalence);
 - line and branch coverage has run on 58 of the 214 lines of the list in its
