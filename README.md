@@ -122,16 +122,15 @@ wall and CPU time of every test and their totals, and `make mutants` prints
 those of its runs. Unpinned, the simulator's helper threads spread over idle
 cores and took two to three times the CPU time for the same runs.
 
-On revision 67a45cd a clean clone, run as
+On revision 790c19f a clean clone, run as
 `env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash -c '/usr/bin/time -v bash .ci/run'`
-on an 8-core machine (8 test jobs) that was also running layout, equivalence
-and gate-level runs at a load average of 8 to 11, passed in 11 min 33 s of
-wall time and 44.8 CPU minutes (43.4 user, 1.4 system). Its 222 tests passed
-and the one known failing line (`dec_own_loc`) failed as listed, in 38.1 CPU
-minutes, the 31 mutants were all killed in 3.6, and lint, the bind check,
-elaboration and the checks of the generated files took the rest. The CPU
-time of a run changes with the load of the machine, by up to half in the
-runs we made.
+on an 8-core machine (8 test jobs) that was also running a gate-level run,
+passed in 11 min 13 s of wall time and 52.4 CPU minutes (50.8 user, 1.6
+system). Its 235 tests passed and the one known failing line (`dec_own_loc`)
+failed as listed, in 45.3 CPU minutes, the 31 mutants were all killed in 3.8,
+and lint, the bind check, elaboration and the checks of the generated files
+took the rest. The CPU time of a run changes with the load of the machine,
+by up to half in the runs we made.
 
 ### Full regression
 
@@ -239,7 +238,7 @@ Verification beyond the tests (the mutants run in CI, the others outside it):
 
 | Check | Target | Result | Make target |
 |---|---|---|---|
-| Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met in the clean-clone CI run of 67a45cd: 31 of 31 caught (the 30 drawn faults and the writeback-tracker line-lock fault H01, added by hand), none waived or proved | `make mutants` |
+| Deliberate one-line faults, each on a copy of the tree | every fault caught, at most two waived | met in the clean-clone CI run of 790c19f: 31 of 31 caught (the 30 drawn faults and the writeback-tracker line-lock fault H01, added by hand), none waived or proved | `make mutants` |
 | Formal proofs at small sizes | every proof passes, bounded proofs at a depth whose cover run reaches every guarded state | not rerun on the current RTL (`formal:not-rerun`). Met within bounded windows, on the RTL of b7b17c4 and the proof files of 23fd3c9: `make formal` passed all 13 runs in 53 min 31 s of wall time (107 CPU minutes) with three jobs. Skewed build: 25 cycles from reset (two MSHRs on one row reached at step 23), 20 cycles from reset with maintenance running (a maintenance step on a locked line at step 17), and 20 cycles from a state that three staged runs reach two cycles before the first row capture commits (a capture taking a tracker, a swap-entry write and a destination pass at steps 2, 9 and 11). Decoupled build: 20 cycles from reset, and 24 cycles from each of two states of a directed walk that wraps the data-entry pointer and starts a rekey (a held draw, an evict pass, two MSHRs on one row, a capture taking trackers, a dropped capture, a destination pass and a write in place on a line in motion). No proof is unbounded except the commit-order queue (k-induction), and nothing is proved between the windows (`formal:depth`, `formal:decoupled-reach`). Both planted lock faults are caught by the skewed proof (steps 24 and 23) and by `rnd`, and the planted writeback-tracker lock fault by neither there. That fault is now caught by the top-level test `wbt_lock` and is mutant H01 (`formal:wbt-fault`) | `make formal` |
 | Line and branch coverage of the RTL | 90% of lines and of branches in each build | not met, and partial: on the RTL tree of afb742b the passes of `make coverage` had results for 58 of the 214 lines of the list when read (the 32 core-group lines of both builds and 26 unit lines, 56 passing). They give 92.89% lines and 91.93% branches in the skewed build and 91.69% lines and 88.90% branches in the decoupled build (90.78% and 89.23% merged, `rtl/slice/ctrl` below 90%). The other lines had not run, some because their models were killed for lack of memory (`check:coverage`, `dv/coverage/README.rst`, Figures) | `make coverage`, `make coverage-report` |
 
